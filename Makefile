@@ -1,0 +1,33 @@
+# Alford-T2T build: lint, elab and test run in CI
+
+include tools/tools.mk
+
+BUILD ?= build
+TOP := af_t2t_top
+TOP_F := rtl/af_t2t_top.f
+VERILATOR ?= verilator
+SLANG ?= slang
+JOBS ?= 4
+
+.PHONY: all lint lint-verilator lint-slang elab test
+
+all: lint elab test
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) rtl/lint/verilator.vlt -f $(TOP_F)
+
+lint-slang:
+	$(SLANG) --top $(TOP) -f $(TOP_F) -Weverything -Wno-unused-but-set-variable -q
+
+elab:
+	mkdir -p $(BUILD)/elab
+	$(call elab_run,$(TOP),$(TOP_F)) > $(BUILD)/elab/elab.log 2>&1 || (cat $(BUILD)/elab/elab.log; exit 1)
+	cat $(BUILD)/elab/elab.log
+
+test:
+	JOBS=$(JOBS) BUILD=$(BUILD) bash dv/run_tests.sh
+
+# unit and top-level test fragments, each adding its own targets
+include $(sort $(wildcard dv/*/test.mk dv/unit/*/test.mk))

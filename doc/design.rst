@@ -1,0 +1,500 @@
+Alford-T2T design
+=================
+
+Alford-T2T reads one Ethernet port's 64b/66b blocks straight from the SerDes gearbox, finds
+market-data messages in them while the frame is still arriving, and starts an order on the same
+port's transmit side when a message crosses a programmed price. The order can be on the wire
+before the frame that caused it has been checked. Every order therefore keeps a link to its
+trigger frame and is committed or killed at one point in the transmit path, the block that holds
+its first FCS byte.
+
+Everything runs on one 400 MHz clock. The internal datapath carries a beat of two block slots
+(16 bytes) per cycle, which is 800 M blocks/s against 390.625 M for 25GBASE-R and 625 M for
+40GBASE-R. A beat holds zero, one or two valid blocks, and we never wait to fill a beat, because
+that would cost latency at 10G. In 10GBASE-R and 25GBASE-R a beat holds at most one block, in
+slot 0.
+
+The ports and registers are specified in the interface document. This document explains how the
+block works and gives every rule that decides what appears at the ports.
+
+Units
+-----
+
+.. code-block:: text
+
+   rx lanes -> af_lane_lock x4 -> (af_am_lock x4, af_deskew: 40G) -> af_rx_decode
+            -> af_frame_parser -> af_feed_framer -> af_trigger_table -> af_order_queue
+                  |     \-> af_fcs_check -> af_verdict --(state, broadcast)--^
+                  \-> af_rx_copy -> m_axis_rx
+   af_order_queue -> af_tx_framer (+ host TX buffer <- s_axis_tx) -> af_tx_commit -> af_tx_lanes
+   af_regs <-> AXI4-Lite, configuration, counters, latency capture
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Unit
+     - Job
+   * - ``af_lane_lock``
+     - Lane input register, sync-header lock (64 good headers to lock, 16 bad in a window of 64 to
+       lose it), bit slip and the loss-of-signal timer.
+   * - ``af_am_lock``, ``af_deskew``
+     - 40GBASE-R only: marker lock, lane number, BIP check, deskew FIFOs of 48 blocks and lane
+       reorder.
+   * - ``af_rx_decode``
+     - Descrambler over the beat, block decode into the beat format below, the receive rules.
+   * - ``af_frame_parser``
+     - Frame offsets, Ethernet, VLAN, IPv4 and UDP fields, the group match, the IPv4 header
+       checksum, the length prediction and live count, runt and giant, frame ID allocation and
+       the feed message walk.
+   * - ``af_fcs_check``, ``af_verdict``
+     - CRC-32 of every frame and the verdict table of the last 16 frame IDs.
+   * - ``af_feed_framer``
+     - Feed packet header, sequence tracking, message template match, field extraction and the
+       hash.
+   * - ``af_trigger_table``
+     - Four ways of 1,024 sets in single-port SRAM, arm bits, compare, speculation check at fire,
+       host commands.
+   * - ``af_order_queue``
+     - Eight fired orders in order, each following its frame's verdict until its commit point has
+       passed.
+   * - ``af_tx_framer``
+     - Frame selection, template RAM, patching and checksums, CRC-32, 64b/66b encoding, host TX
+       buffer.
+   * - ``af_tx_commit``
+     - The commit point between the framer and the output stage.
+   * - ``af_tx_lanes``
+     - Late-binding output stage, scrambler, and in 40G lane distribution, markers and BIP.
+   * - ``af_rx_copy``
+     - Copy of every frame to the host through a 4 KB buffer.
+   * - ``af_regs``
+     - AXI4-Lite slave, configuration, staging registers, counters and latency capture.
+
+RAMs, FIFOs and the reset synchronizer sit behind ``af_ram_sp``, ``af_ram_1r1w``, ``af_fifo`` and
+``af_reset_sync``. The RAM wrappers use flops up to 4,096 bits and the ASAP7 macros above that.
+The two large memories are the trigger table (1,024 x 512, four ``fakeram7_256x256``-class
+arrays arranged as 1,024 words of 512 bits) and the template RAM (one single-port 256 x 128).
+
+Interfaces between units
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Units pass structs from ``af_pkg`` as type parameters, and take the one configuration struct
+``af_cfg_t``. The main ones are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 28 50
+
+   * - Struct
+     - From, to
+     - Contents
+   * - ``af_lane_blk_t``
+     - lane lock to decode
+     - Registered block, valid and the cycle stamp of its arrival.
+   * - ``af_beat_t``
+     - decode to parser, FCS check, RX copy
+     - 16 data bytes, per-byte ``keep`` of frame bytes, ``sof`` with the index of the first frame
+       byte, ``eof``, ``err`` and the stamp.
+   * - ``af_pbeat_t``
+     - parser to FCS check and RX copy
+     - The beat with the frame ID of the frame it carries.
+   * - ``af_parse_evt_t``
+     - parser to verdict
+     - ID allocation, early failure with cause, end of parsing with the final causes.
+   * - ``af_fcs_res_t``
+     - FCS check to verdict
+     - One result per frame end.
+   * - ``af_vbc_t``
+     - verdict to table, queue, commit, feed framer, RX copy
+     - Verdict broadcast. The table's state per ID is also exported.
+   * - ``af_rx_live_t``
+     - parser to table and queue
+     - Frame ID of the open frame and the bytes still to come through its FCS.
+   * - ``af_walk_t``
+     - parser to feed framer
+     - Beat with message positions, one stage ahead of extraction.
+   * - ``af_lookup_t``
+     - feed framer to table
+     - Set, instrument, price, quantity, frame ID, stamp. Combinational in the extract stage so
+       the set reaches the SRAM pins in that cycle.
+   * - ``af_fire_t``
+     - table to queue, framer, output stage
+     - The fire register.
+   * - ``af_order_t``
+     - queue to framer
+     - Fired order with the descriptor fields taken at fire.
+   * - ``af_txblk_t``
+     - framer to commit to output stage
+     - One unscrambled block with its order index, FCS byte mask and commit and terminate marks.
+
+Beat format
+~~~~~~~~~~~
+
+Byte *k* of a beat (``data[k]``) is byte *k* mod 8 of slot *k* / 8, and slot 0 is earlier on the
+wire. ``keep[k]`` marks frame bytes, from the destination address through the FCS. A frame's first
+byte sits at byte 0 or 4 of a slot, so ``sof_idx`` is 0, 4, 8 or 12. Frame bytes in a beat are
+contiguous. ``eof`` marks the beat in which a frame ends. Its last byte is the highest ``keep``
+bit, or, when no ``keep`` bit is set, the last byte of the previous beat that carried frame bytes
+(a terminate with zero data bytes). ``err`` marks the frame open in the beat, or ending in it, as
+failed by the PCS.
+
+Because a start block always precedes the block that holds the destination address, a beat never
+holds one frame's last byte and the next frame's first byte. The parser and verdict logic must
+still take the end of one frame and the allocation of the next in consecutive beats.
+
+Pipeline and latency
+--------------------
+
+Cycle 0 is the cycle in which the block that completes the trigger fields is at ``rx_block``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Stage
+     - 10G, 25G
+     - 40G
+   * - Lane input register, header check (deskew FIFO write in 40G)
+     - 0
+     - 0
+   * - Deskew read-out
+     - --
+     - 1--2
+   * - Descramble and decode
+     - 1
+     - 2--3
+   * - Parser: offsets, header fields, message walk
+     - 2
+     - 3--4
+   * - Field extract and hash, SRAM address at the macro pins
+     - 3
+     - 4--5
+   * - SRAM read, way match, price and quantity compare, speculation check
+     - 4
+     - 5--6
+   * - Arm test and clear, fire register
+     - 5
+     - 6--7
+   * - Output stage takes /S/ on the next request round
+     - 6--8
+     - 7--12
+   * - Start block at ``tx_block``
+     - at most 9 (25G: 7)
+     - at most 13
+
+The macro registers its own address, so the SRAM read and the compare share one cycle. The start
+block is a constant, and the fire register drives it straight into the output stage. The template
+RAM read starts from the compare stage, because the template index is in the table entry, so the
+first data beat is ready one cycle after the fire. The requirement is 16 cycles in every mode.
+
+Frames and verdicts
+-------------------
+
+Receive rules
+~~~~~~~~~~~~~
+
+Lane 0 must hold block lock and the datapath must be enabled for frames to be received. The
+descrambler runs on every valid block of a locked lane. Blocks are decoded as in IEEE 802.3
+Clause 49:
+
+* A start block (type 0x78 with /S/ in lane 0, or 0x33 and 0x66 with /S/ in lane 4) opens a frame.
+  The seven bytes after /S/ are preamble and SFD and are not checked. The frame's first byte is
+  the byte after them, at byte 0 or 4 of the next block.
+* A data block adds its eight bytes. A terminate block (0x87, 0x99, 0xAA, 0xB4, 0xCC, 0xD2, 0xE1,
+  0xFF) adds its 0 to 7 data bytes and ends the frame.
+* An invalid block (a sync header of 00 or 11, a control block of an unknown type, or a control
+  code that is neither /I/ nor /E/ where an idle or terminate block carries control codes) inside
+  a frame marks the frame failed and adds its eight descrambled bytes. It is counted in
+  ``SYNC_HDR`` or ``BLOCK_TYPE`` whether or not a frame is open.
+* Any other control block (idle, ordered set, error) inside a frame closes it with an error. A
+  start block inside a frame closes it with an error and opens the next. Each counts in
+  ``SEQUENCE``.
+* Lock loss on lane 0, loss of signal, or clearing ``ENABLE`` closes an open frame with an error.
+* A frame that reaches ``MAX_FRAME`` bytes while more bytes follow is closed at exactly
+  ``MAX_FRAME`` bytes and fails as a giant. The bytes up to the next start are ignored.
+* A start whose frame closes before its first byte has arrived opens nothing.
+
+A frame is *opened* when its first byte arrives, and the parser then gives it a 4-bit frame ID.
+Every opened frame gets exactly one verdict, whichever way it ends.
+
+Frame checks
+~~~~~~~~~~~~
+
+The parser reads, at any alignment in the beat:
+
+* the Ethernet header, with up to two VLAN tags (type 0x8100 or 0x88A8), giving the L2 header
+  length *H* = 14 + 4 *T* for *T* tags;
+* for type 0x0800, the IPv4 header at *H*: version, IHL, total length, flags and fragment offset,
+  protocol, destination address and options up to IHL x 4 bytes;
+* for protocol 17 in an unfragmented datagram (MF clear and offset zero), the UDP header at
+  *H* + 4 IHL.
+
+The verdict is pass only if none of these causes holds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Cause
+     - Rule
+   * - PCS
+     - An invalid block inside the frame, or the frame closed with an error.
+   * - FCS
+     - The last four bytes are not the CRC-32 of the others (IEEE 802.3, least significant byte
+       first).
+   * - IP header
+     - IPv4 frame with version not 4, IHL under 5, total length under 4 IHL, or a header whose
+       ones'-complement sum over 4 IHL bytes is not 0xFFFF.
+   * - Length
+     - IPv4 frame whose length *N* (with FCS) breaks the prediction below, or that ends before its
+       IPv4 header is complete.
+   * - Runt
+     - *N* under 64.
+   * - Giant
+     - The frame was closed at ``MAX_FRAME``.
+   * - UDP length
+     - UDP datagram whose UDP length is not the IP total length minus 4 IHL.
+
+The prediction is *P* = *H* + IP total length + 4 and *E* = max(64, *P*). A frame passes the length
+check when *N* = *E*. A tagged frame short enough to have been padded before it was tagged also
+passes when *P* < 64 + 4 *T* and *E* <= *N* <= 64 + 4 *T*, because a switch may add a tag without
+removing the padding. Every longer frame must match exactly.
+
+Each failing check counts once in its own counter when the frame is known bad for that cause, so
+one frame can move several counters, and ``RX_FAIL`` counts the frame once.
+
+Verdict timing
+~~~~~~~~~~~~~~
+
+Fail is broadcast as soon as any cause is known, and it is final. Pass is broadcast at most
+*V* = 5 cycles after the cycle in which the block that ends the frame (the terminate, or the block
+that closes it) is at ``rx_block``. The verdict table keeps the state of the last 16 IDs (free,
+pending, pass, fail) and broadcasts each verdict once.
+
+Triggers
+--------
+
+Feed format
+~~~~~~~~~~~
+
+A feed frame is an IPv4 UDP datagram that passes the IP header and UDP length checks, is not a
+fragment, and matches an enabled group by IPv4 destination and UDP destination port. Fields are
+little-endian. The UDP payload (UDP length minus 8 bytes) starts with an 8-byte packet header:
+channel (u8, below 64), flags (u8), message count (u16) and the sequence number of the first
+message (u32). A payload under 8 bytes or a channel of 64 or more counts in ``FEED_HEADER`` and the
+datagram is ignored.
+
+Messages follow from payload offset 8. Each starts with its length (u16, the whole message) and a
+type byte. The walk follows the lengths to the payload end, ignoring any Ethernet padding:
+
+* a length under 8 counts in ``FEED_SHORT`` and ends the walk;
+* a message, or a length field, that runs past the payload end counts in ``FEED_TRUNC`` and ends
+  the walk, which is known as soon as its length is read;
+* a message whose type matches an enabled message template (the lowest index if several) and whose
+  fields end inside it counts in ``MSG_MATCH`` and is looked up;
+* a matched message whose fields run past its length counts in ``FEED_OVERRUN`` and is skipped.
+
+Fields are the instrument ID (u32), the price (s64) and the quantity (u32) at the template's
+offsets from the message start. Every field starts at offset 3 or more and the fields do not
+overlap, so a triggering message is at least 19 bytes, the last field of one message ends at
+least 16 bytes after the last field of the one before, and at most one lookup completes per beat.
+
+Sequence tracking
+~~~~~~~~~~~~~~~~~
+
+Sequence tracking only observes and never stops a trigger. When a feed frame with a valid header
+gets a pass verdict, its channel's expected number *X* is compared with the frame's sequence
+number *S* by the signed 32-bit difference *d* = *S* - *X*. On a channel's first passed frame after
+reset or clear, *X* is set to *S* + count and nothing is counted. Otherwise *d* > 0 counts in
+``SEQ_GAP``, *d* < 0 counts in ``SEQ_DUP``, and *X* becomes *S* + count if that is later than *X*
+by the same signed difference. A failed frame changes nothing.
+
+Table and fire rule
+~~~~~~~~~~~~~~~~~~~
+
+Entries are 128 bits (``af_entry_t``): valid, sense, template, quantity (u24), instrument ID and a
+signed 64-bit threshold. The set is ``id[9:0] ^ id[19:10] ^ id[29:20] ^ id[31:30]``. A lookup reads
+the four ways of its set, and the lowest valid way whose instrument ID matches is the hit. Every
+lookup counts in ``LOOKUPS``. The hit fires an order when all of these hold:
+
+* its arm bit is set;
+* the price meets the threshold by the sense (price <= threshold for sense 0, price >= threshold
+  for sense 1, signed);
+* the message quantity is at least the entry quantity;
+* the entry's order template is enabled;
+* the trigger frame is not known bad (otherwise ``TRIG_BAD`` counts and the arm stays set);
+* the order queue has room (otherwise ``QUEUE_FULL`` counts and the arm stays set).
+
+A fire clears the arm in the same cycle as the test. An arm consumed by an order that is later
+killed or cancelled stays clear until the host arms it again. The order's quantity is the entry
+quantity.
+
+*Known bad* at fire covers every cause found in a block up to and including the one that completed
+the trigger fields. A cause found in a later block may or may not stop the fire. If the fire goes
+ahead, the order is killed or cancelled.
+
+Orders
+------
+
+Queue and start rule
+~~~~~~~~~~~~~~~~~~~~
+
+Fired orders wait in the order queue and start in fire order. Each entry holds its order's verdict
+state: it copies its frame's state when it is written (a broadcast in that cycle included), follows
+the broadcasts for its ID until it holds pass or fail, and is forced to fail if the parser gives
+its ID to a new frame while it is still pending. The entry keeps the state until the order's last
+block has been sent.
+
+Let *R* be the bytes of the trigger frame still to come through its FCS (from the live count
+against the prediction; zero once the frame has ended), *F* the order's bytes before its FCS
+(8 + ``LENGTH``), and *M* the margin register of the mode. The head of the queue starts when
+*R* + *M* <= *F* or its state is pass, and it holds the queue while it waits. The fire stage
+evaluates the rule too, so an order that fits starts at once. An order whose state becomes fail
+before it starts is dropped and counted in ``CANCEL``. Clearing ``ENABLE`` cancels every order that
+has not started.
+
+Host frames are sent only when no order is queued, and frames switch only at frame boundaries.
+
+Margin *M*
+~~~~~~~~~~
+
+*M* must cover everything between the start decision and the commit read. Take 10GBASE-R, where
+the port moves *b* = 3.125 bytes per cycle in both directions. When the start decision is taken in
+cycle *t*, the live count reflects the block that was at ``rx_block`` two cycles earlier. The last
+FCS byte arrives *R* / *b* cycles after that block, and when it ends a block it is followed by a
+terminate with zero data bytes, 8 / *b* cycles later. Pass is then broadcast within *V* = 5 cycles,
+and the commit stage passes a same-cycle broadcast straight through. On the transmit side the
+start block leaves at the earliest one cycle after the decision, and the block that holds the
+first FCS byte is requested after at least *F* - 7 bytes have been sent. With one cycle of RX
+valid jitter and one of TX request jitter, a good order is never killed when
+
+*R* + 8 + 7 + *b* (*V* - 2 - 1 + 2) <= *F*,
+
+which gives *M* >= 15 + 4 *b*: 27.5 bytes at 10G and 46.3 bytes at 25G (*b* = 7.8125). The reset
+values 32 and 64 round these up. In 40GBASE-R (*b* = 12.5) the deskew adds up to two cycles to the
+RX pipeline and a received marker round delays the last block by one more round (2.6 cycles), so
+*M* >= 15 + 8.6 *b* = 122.5, and the reset value is 128. Clock tolerance of 200 ppm moves less than
+one byte over the longest template. A smaller *M* starts orders earlier and lets some good orders
+be killed. It never lets a bad order through, because the commit rule kills any order whose state
+is not pass.
+
+Building the order
+~~~~~~~~~~~~~~~~~~
+
+An order is the template's ``LENGTH`` bytes with these fields patched:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Field
+     - Where
+     - Value
+   * - Price
+     - ``PRICE_OFF``
+     - The message price, 8 bytes little-endian.
+   * - Quantity
+     - ``QTY_OFF``
+     - The entry quantity, zero-extended to 4 bytes little-endian.
+   * - Instrument ID
+     - ``INSTR_OFF``
+     - The message instrument ID, 4 bytes little-endian.
+   * - IP identification
+     - ``IP_OFF`` + 4
+     - The port's 16-bit counter, big-endian.
+   * - Client sequence number
+     - ``SEQ_OFF``
+     - ``TD_SEQ`` of the template, 4 bytes little-endian.
+
+The IP identification counter (reset 0) and the template's ``TD_SEQ`` both advance by one for
+every order that starts, killed or not, so numbers are never reused. A disabled patch leaves the
+template bytes as they are.
+
+Checksums are adjusted in ones'-complement arithmetic. The template holds zero in every patch
+field, so for a header checksum *C* the new one is ~(~*C* + *W*), where *W* is the ones'-complement
+sum of the new field words (RFC 1624 with the old value zero). The IPv4 header checksum at
+``IP_OFF`` + 10 takes the IP identification. The UDP checksum at ``UDP_OFF`` + 6 takes the price,
+quantity, instrument ID and sequence number. Words are 16 bits, big-endian, aligned to the header
+start, so a field byte at frame offset *x* is the high byte of its word when *x* - ``UDP_OFF`` is
+even and the low byte when it is odd. A field at an odd offset therefore contributes its bytes
+swapped. A UDP checksum of zero in the template means none and is sent as zero. A computed zero is
+sent as 0xFFFF.
+
+Block sequence
+~~~~~~~~~~~~~~
+
+Every TX frame, order or host, is encoded with the start in lane 0:
+
+#. the start block 0x78 with six 0x55 bytes and 0xD5;
+#. data blocks with the frame bytes and then the FCS (the CRC-32 of the frame, least significant
+   byte first), eight bytes each;
+#. the terminate block T\ *k* with the last *k* = (*L* + 4) mod 8 bytes (T0 when the data blocks
+   end exactly);
+#. idle blocks: one after T0 to T4 and two after T5 to T7 before the next start, which keeps the
+   gap from /T/ to /S/ at 12 bytes or more.
+
+Blocks are scrambled with 1 + x^39 + x^58 over the payload (the state starts at all ones after
+reset and runs over every block). The output stage sends an idle block when it has nothing else.
+
+Commit rule and killed orders
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The commit stage sits at the input of the output stage. When it takes the block that holds an
+order's first FCS byte, it reads the order's state from its queue entry, with a verdict broadcast
+in that cycle passed straight through. Pass sends the rest of the frame as built. Pending or fail
+kills the order:
+
+* every FCS byte from that block on is inverted;
+* the block that would carry /T/ is replaced by the error block (type 0x1E, eight /E/ codes), so
+  any FCS bytes it would have held are not sent;
+* the idle blocks that follow are unchanged.
+
+For example a 60-byte template has its FCS in the eighth data block and a T0 block after it. Killed,
+the eighth data block leaves with its four FCS bytes inverted and the T0 block becomes an error
+block. A 64-byte template has its whole FCS in a T4 block, which becomes an error block. The
+decision is latched for the rest of the frame, and ``KILL`` or ``ORDER_GOOD`` counts the order when
+its last block leaves.
+
+Because a late verdict kills the order, the speculation rule needs no timer. The prediction only
+decides how often good orders survive, never whether bad ones escape.
+
+Host TX
+-------
+
+Host frames are buffered whole in a 4,096-byte store-and-forward buffer, padded with zeros to 60
+bytes and given an FCS. Frames over ``HOST_TX_CAP`` or aborted are dropped whole. Because the cap
+and ``MAX_FRAME`` saturate at 2,048 bytes, the buffers always hold a whole frame. The rules for the
+enable bit and for reset are in the interface document.
+
+RX copy
+-------
+
+The copy unit repacks each frame to 16-byte beats from byte 0 and holds the last beat until the
+frame's verdict arrives, which sets ``tuser[0]``. A frame is admitted at its first byte only if
+the buffer has room for ``MAX_FRAME`` bytes, so a copied frame is never cut.
+
+40GBASE-R
+---------
+
+After block lock each lane looks for any of the four programmed markers. Two matches
+``AM_INTERVAL`` + 1 blocks apart give marker lock and four misses in a row lose it. When all four
+lanes hold marker lock with distinct lane numbers, the deskew FIFOs align on a marker round and
+read out in PCS lane order, dropping the markers. BIP3 of lane *l* is the even parity over the
+lane's blocks since the previous marker, that marker included, sync headers included, as IEEE
+802.3 Clause 82 defines it: bit *i* of BIP3 covers bits *i* and *i* + 8, *i* + 16 and so on of
+each 66-bit block counted from bit 2, with sync header bits 0 and 1 folded into bits 3 and 4 as the
+clause's table gives. The same rule is used on TX. Lock loss on any lane flushes the FIFOs, closes
+an open frame with an error and starts alignment again.
+
+On TX the output stage takes four blocks per request round and scrambles them as one stream, and
+every ``AM_INTERVAL`` + 1 rounds sends a marker round instead. Markers are not scrambled and carry
+no data.
+
+This mode is specified here but is not yet built. The mode register accepts it, and the datapath
+then receives and sends nothing but idles.
+
+Counters
+--------
+
+The interface document lists every counter with the event that moves it. Counters are 32 bits,
+wrap, and are cleared together by ``CMD.CNT_CLEAR``.

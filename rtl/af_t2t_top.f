@@ -1,0 +1,19 @@
+rtl/af_pkg.sv
+rtl/af_reset_sync.sv
+rtl/af_ram_sp.sv
+rtl/af_ram_1r1w.sv
+rtl/af_fifo.sv
+rtl/af_regs.sv
+rtl/af_lane_lock.sv
+rtl/af_rx_decode.sv
+rtl/af_frame_parser.sv
+rtl/af_fcs_check.sv
+rtl/af_verdict.sv
+rtl/af_feed_framer.sv
+rtl/af_trigger_table.sv
+rtl/af_order_queue.sv
+rtl/af_tx_framer.sv
+rtl/af_tx_commit.sv
+rtl/af_tx_lanes.sv
+rtl/af_rx_copy.sv
+rtl/af_t2t_top.sv
