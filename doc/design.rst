@@ -215,7 +215,9 @@ Clause 49:
 * A start whose frame closes before its first byte has arrived opens nothing.
 
 A frame is *opened* when its first byte arrives, and the parser then gives it a 4-bit frame ID.
-Every opened frame gets exactly one verdict, whichever way it ends.
+IDs are given in sequence, 0 after reset and then one more than the previous frame's modulo 16, so
+the FCS check can follow them without a port from the parser. Every opened frame gets exactly one
+verdict, whichever way it ends.
 
 Frame checks
 ~~~~~~~~~~~~

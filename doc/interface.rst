@@ -213,9 +213,10 @@ by the usual rule. The TX lanes send idle blocks while no frame is under way.
 Loss of signal
 ~~~~~~~~~~~~~~
 
-A used lane that sees no ``rx_valid`` for 64 cycles in a row loses block lock as if its headers had
-failed. ``RX_TIMEOUT`` counts the event, and an open frame is closed with an error. The lane then
-looks for lock again from the next valid block.
+A used lane that holds block lock and sees no ``rx_valid`` for 64 cycles in a row loses block lock
+as if its headers had failed. ``RX_TIMEOUT`` and the lane's ``LOCK_LOSS`` count the event, and an
+open frame is closed with an error, so an order waiting on that frame is cancelled or killed and the
+transmit side is not held. The lane then looks for lock again from the next valid block.
 
 Register map
 ------------
@@ -581,7 +582,7 @@ zero; an event in the same cycle as the clear is lost.
      - Lane *l* lost block lock, 0x2034 to 0x2040.
    * - 0x2044
      - ``RX_TIMEOUT``
-     - A used lane saw no ``rx_valid`` for 64 cycles.
+     - A locked used lane saw no ``rx_valid`` for 64 cycles.
    * - 0x2048
      - ``AM_LOCK_LOSS``
      - A lane lost marker lock (40GBASE-R).

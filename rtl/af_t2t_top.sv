@@ -225,7 +225,7 @@ module af_t2t_top
   af_fcs_check u_fcs_check (
     .clk    (clk),
     .rst_n  (rst_sync_n),
-    .pbeat  (pbeat),
+    .beat   (beat),
     .fcs_res(fcs_res)
   );
 
