@@ -23,3 +23,7 @@ sim_plusarg = +$(1)
 
 # $(call elab_run,TOP,FILELIST): refuses latches, loops, undriven and multiply driven nets
 elab_run = $(SYN) lint --top $(1) --rules chip --no-latches -f $(2)
+
+# every team tool the flow calls must be on PATH
+TEAM_TOOLS := $(SIM) $(SYN)
+tools_check = for tool in $(TEAM_TOOLS); do command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; done
