@@ -9,9 +9,16 @@ VERILATOR ?= verilator
 SLANG ?= slang
 JOBS ?= 4
 
-.PHONY: all lint lint-verilator lint-slang elab test
+.PHONY: all ci tools-check lint lint-verilator lint-slang elab test
 
 all: lint elab test
+
+# the CI command
+ci: tools-check lint elab test
+
+tools-check:
+	@$(tools_check)
+	@for tool in $(VERILATOR) $(SLANG); do command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; done
 
 lint: lint-verilator lint-slang
 

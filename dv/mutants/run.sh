@@ -1,0 +1,63 @@
+#!/usr/bin/env bash
+# Applies each mutant of one unit to a copy of the tree and runs its test, which must fail.
+# Usage: run.sh UNIT. A mutant whose copy does not build counts as an error, never as killed,
+# and so does a test that stops on a wall-clock time-out rather than its own cycle watchdog.
+set -u
+unit=$1
+root=$(cd "$(dirname "$0")/../.." && pwd)
+table="$root/dv/mutants/mutants.tsv"
+waivers="$root/dv/mutants/waivers.tsv"
+work="$root/${BUILD:-build}/mutants/$unit"
+rm -rf "$work"
+mkdir -p "$work"
+
+rows=$(awk -F'\t' -v unit="$unit" 'NR > 1 && $2 == unit' "$table")
+if [ -z "$rows" ]; then
+  echo "no mutants for $unit"
+  exit 1
+fi
+
+survivors=0 errors=0 killed=0
+while IFS=$'\t' read -r id _ file line klass old new test; do
+  copy="$work/m$id"
+  mkdir -p "$copy"
+  (cd "$root" && tar cf - Makefile tools rtl dv sw) | (cd "$copy" && tar xf -)
+  actual=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')
+  if [ "$actual" != "$old" ]; then
+    echo "ERROR    m$id $file:$line no longer holds the drawn text"
+    errors=$((errors + 1))
+    continue
+  fi
+  python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
+import sys
+path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+lines = open(path).read().split("\n")
+lines[line - 1] = lines[line - 1].replace(old, new, 1)
+open(path, "w").write("\n".join(lines))
+PY
+  log="$copy/run.log"
+  if ! (cd "$copy" && slang -q --top af_t2t_top -f rtl/af_t2t_top.f) >"$copy/build.log" 2>&1; then
+    echo "ERROR    m$id does not build: $file:$line"
+    errors=$((errors + 1))
+    continue
+  fi
+  (cd "$copy" && timeout 900 make -s "$test" BUILD="$copy/build") >"$log" 2>&1
+  status=$?
+  if [ "$status" -eq 124 ]; then
+    echo "ERROR    m$id timed out on the wall clock: $file:$line"
+    errors=$((errors + 1))
+  elif [ "$status" -eq 0 ]; then
+    if grep -q -P "^$id\t" "$waivers" 2>/dev/null; then
+      echo "WAIVED   m$id $klass $file:$line"
+    else
+      echo "SURVIVED m$id $klass $file:$line: $old -> $new"
+      survivors=$((survivors + 1))
+    fi
+  else
+    echo "KILLED   m$id $klass $file:$line by $test"
+    killed=$((killed + 1))
+  fi
+done <<<"$rows"
+
+echo "mutants $unit: $killed killed, $survivors survived, $errors errors"
+[ "$survivors" -eq 0 ] && [ "$errors" -eq 0 ]
