@@ -72,8 +72,8 @@ Units
 
 RAMs, FIFOs and the reset synchronizer sit behind ``af_ram_sp``, ``af_ram_1r1w``, ``af_fifo`` and
 ``af_reset_sync``. The RAM wrappers use flops up to 4,096 bits and the ASAP7 macros above that.
-The two large memories are the trigger table (1,024 x 512, four ``fakeram7_256x256``-class
-arrays arranged as 1,024 words of 512 bits) and the template RAM (one single-port 256 x 128).
+The two large memories are the trigger table (1,024 x 512, eight ``fakeram7_256x256`` macros in
+four rows of 256 words by two columns of 256 bits) and the template RAM (one single-port 256 x 128).
 
 Interfaces between units
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -212,7 +212,10 @@ Clause 49:
 * Lock loss on lane 0, loss of signal, or clearing ``ENABLE`` closes an open frame with an error.
 * A frame that reaches ``MAX_FRAME`` bytes while more bytes follow is closed at exactly
   ``MAX_FRAME`` bytes and fails as a giant. The bytes up to the next start are ignored.
-* A start whose frame closes before its first byte has arrived opens nothing.
+* A start whose frame closes before its first byte has arrived opens nothing, so a terminate
+  directly after a start opens nothing.
+* Lock state travels with each block: the block that completes block lock is not decoded, and the
+  block whose header loses it still is.
 
 A frame is *opened* when its first byte arrives, and the parser then gives it a 4-bit frame ID.
 IDs are given in sequence, 0 after reset and then one more than the previous frame's modulo 16, so

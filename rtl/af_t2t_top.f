@@ -1,5 +1,8 @@
 rtl/af_pkg.sv
 rtl/af_reset_sync.sv
+rtl/macros/fakeram7_256x256.sv
+rtl/macros/fakeram_256x128.sv
+rtl/macros/fakeregfile_128x64.sv
 rtl/af_ram_sp.sv
 rtl/af_ram_1r1w.sv
 rtl/af_fifo.sv

@@ -3,3 +3,6 @@
 
 // The package file is named after the package plus its prefix convention, not the first module
 lint_off -rule DECLFILENAME -file "*/af_pkg.sv"
+
+// Resets also feed the disable clauses of the concurrent assertions, which lint takes for a synchronous use
+lint_off -rule SYNCASYNCNET

@@ -1,0 +1,358 @@
+// Descrambler and 64b/66b receive decode. Each valid block of a locked lane is descrambled in slot
+// order and decoded into one registered beat of up to two slots, with the frame bytes marked in
+// keep. A start opens a frame at the byte after its preamble, a terminate ends it, and any other
+// control block, link loss or disable closes it with an error.
+module af_rx_decode
+  import af_pkg::*;
+#(
+    parameter type lane_blk_t = af_pkg::af_lane_blk_t,
+    parameter type beat_t = af_pkg::af_beat_t,
+    parameter type dec_evt_t = af_pkg::af_dec_evt_t
+) (
+    input  logic       clk,
+    input  logic       rst_n,
+    input  logic       enable,
+    input  logic       link_up,
+    input  lane_blk_t  in_blk [SLOTS],
+    output beat_t      beat,
+    output dec_evt_t   dec_evt,
+    output af_events_t events
+);
+
+  localparam int unsigned SCRAMBLER_W = 58;
+  localparam int unsigned SCRAMBLER_TAP = 39;
+  localparam int unsigned SLOT_BYTES = 8;
+  localparam int unsigned CODE_W = 7;
+  localparam int unsigned CODES = 8;
+  localparam logic [3:0] LANE4_OFFSET = 4'd4;
+  localparam int unsigned BEAT_SLOT_BYTES = SLOTS * SLOT_BYTES;
+
+  typedef logic [SLOT_BYTES-1:0][7:0] slot_bytes_t;
+  typedef logic [CODES-1:0][CODE_W-1:0] codes_t;
+
+  typedef enum logic [1:0] {
+    FRAME_IDLE = 2'd0,
+    FRAME_PREAMBLE = 2'd1,
+    FRAME_OPEN = 2'd2
+  } frame_state_e;
+
+  typedef enum logic [2:0] {
+    CLASS_DATA = 3'd0,
+    CLASS_CONTROL = 3'd1,
+    CLASS_START = 3'd2,
+    CLASS_TERMINATE = 3'd3,
+    CLASS_INVALID = 3'd4
+  } block_class_e;
+
+  logic [SCRAMBLER_W-1:0] history;
+  logic [SCRAMBLER_W-1:0] history_next;
+  frame_state_e frame_state;
+  frame_state_e frame_state_next;
+  logic [3:0] start_offset;
+  logic [3:0] start_offset_next;
+  logic poison;
+  logic poison_next;
+  logic link_up_q;
+
+  logic [SLOTS-1:0] slot_active;
+  logic [SLOTS-1:0][PAYLOAD_W-1:0] payload;
+  logic [BEAT_SLOT_BYTES-1:0][7:0] slot_data;
+  block_class_e [SLOTS-1:0] block_class;
+  logic [SLOTS-1:0][3:0] start_lane;
+  logic [SLOTS-1:0][3:0] term_bytes;
+  logic [SLOTS-1:0] header_bad;
+  logic [SLOTS-1:0] type_bad;
+  logic receive;
+  beat_t beat_next;
+  beat_t beat_marks;
+  logic [BEAT_SLOT_BYTES-1:0][7:0] beat_data;
+  logic [STAMP_W-1:0] beat_stamp;
+  logic sequence_error;
+
+  // descrambler
+  always_comb begin
+    logic [SCRAMBLER_W+PAYLOAD_W-1:0] stream;
+    history_next = history;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      slot_active[slot] = in_blk[slot].valid && link_up;
+      stream = {in_blk[slot].block[BLOCK_W-1:2], history_next};
+      for (int unsigned bit_index = 0; bit_index < PAYLOAD_W; bit_index++) begin
+        payload[slot][bit_index] = stream[SCRAMBLER_W+bit_index]
+                                 ^ stream[SCRAMBLER_W-SCRAMBLER_TAP+bit_index]
+                                 ^ stream[bit_index];
+      end
+      // the history follows every valid block, so the first block after lock is clean
+      if (in_blk[slot].valid) begin
+        history_next = stream[SCRAMBLER_W+PAYLOAD_W-1:PAYLOAD_W];
+      end
+    end
+  end
+
+  // block classification
+  always_comb begin
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      logic [1:0] header;
+      logic [7:0] block_type;
+      logic [CODES-1:0] code_bad;
+      logic [CODES-1:0] code_used;
+      logic [CODES-1:0][CODE_W-1:0] idle_codes;
+
+      header = in_blk[slot].block[1:0];
+      block_type = payload[slot][7:0];
+      idle_codes = codes_t'(payload[slot][PAYLOAD_W-1:8]);
+      block_class[slot] = CLASS_CONTROL;
+      start_lane[slot] = '0;
+      term_bytes[slot] = '0;
+      code_used = '0;
+
+      // control code j sits at payload bit 8 + 7j in idle and terminate blocks alike
+      case (block_type)
+        BT_IDLE: begin
+          code_used = '1;
+        end
+        BT_O4, BT_O0, BT_O0_O4: begin
+          block_class[slot] = CLASS_CONTROL;
+        end
+        BT_S0: begin
+          block_class[slot] = CLASS_START;
+        end
+        BT_S4, BT_O0_S4: begin
+          block_class[slot] = CLASS_START;
+          start_lane[slot]  = LANE4_OFFSET;
+        end
+        BT_T0: begin
+          block_class[slot] = CLASS_TERMINATE;
+          term_bytes[slot] = 4'd0;
+          code_used = 8'b1111_1110;
+        end
+        BT_T1: begin
+          block_class[slot] = CLASS_TERMINATE;
+          term_bytes[slot] = 4'd1;
+          code_used = 8'b1111_1100;
+        end
+        BT_T2: begin
+          block_class[slot] = CLASS_TERMINATE;
+          term_bytes[slot] = 4'd2;
+          code_used = 8'b1111_1000;
+        end
+        BT_T3: begin
+          block_class[slot] = CLASS_TERMINATE;
+          term_bytes[slot] = 4'd3;
+          code_used = 8'b1111_0000;
+        end
+        BT_T4: begin
+          block_class[slot] = CLASS_TERMINATE;
+          term_bytes[slot] = 4'd4;
+          code_used = 8'b1110_0000;
+        end
+        BT_T5: begin
+          block_class[slot] = CLASS_TERMINATE;
+          term_bytes[slot] = 4'd5;
+          code_used = 8'b1100_0000;
+        end
+        BT_T6: begin
+          block_class[slot] = CLASS_TERMINATE;
+          term_bytes[slot] = 4'd6;
+          code_used = 8'b1000_0000;
+        end
+        BT_T7: begin
+          block_class[slot] = CLASS_TERMINATE;
+          term_bytes[slot]  = 4'd7;
+        end
+        default: begin
+          block_class[slot] = CLASS_INVALID;
+        end
+      endcase
+
+      // idle and terminate codes must be /I/ or /E/
+      for (int unsigned code = 0; code < CODES; code++) begin
+        code_bad[code] = code_used[code]
+                       && (idle_codes[code] != CC_IDLE)
+                       && (idle_codes[code] != CC_ERROR);
+      end
+      if (|code_bad) begin
+        block_class[slot] = CLASS_INVALID;
+      end
+
+      header_bad[slot] = (header != SYNC_DATA) && (header != SYNC_CTRL);
+      type_bad[slot]   = (header == SYNC_CTRL) && (block_class[slot] == CLASS_INVALID);
+      if (header == SYNC_DATA) begin
+        block_class[slot] = CLASS_DATA;
+      end else if (header_bad[slot]) begin
+        block_class[slot] = CLASS_INVALID;
+      end
+
+      // terminate data bytes follow the type byte
+      if (block_class[slot] == CLASS_TERMINATE) begin
+        slot_data[slot*SLOT_BYTES+:SLOT_BYTES] = slot_bytes_t'({
+          8'd0, payload[slot][PAYLOAD_W-1:8]
+        });
+      end else begin
+        slot_data[slot*SLOT_BYTES+:SLOT_BYTES] = slot_bytes_t'(payload[slot]);
+      end
+    end
+  end
+
+  // frame state, slot 0 then slot 1
+  always_comb begin
+    logic [SLOT_BYTES-1:0] slot_keep;
+
+    frame_state_next = frame_state;
+    start_offset_next = start_offset;
+    poison_next = poison;
+    sequence_error = 1'b0;
+    receive = link_up && enable;
+
+    beat_next = '0;
+    beat_next.valid = |slot_active;
+    beat_next.data = slot_data;
+    beat_next.stamp = slot_active[1] ? in_blk[1].stamp : in_blk[0].stamp;
+
+    // link loss or disable closes the open frame and drops a pending start
+    if (!receive) begin
+      if (frame_state == FRAME_OPEN) begin
+        beat_next.valid = 1'b1;
+        beat_next.eof   = 1'b1;
+        beat_next.err   = 1'b1;
+      end
+      frame_state_next = FRAME_IDLE;
+    end
+
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      slot_keep = '0;
+      if (slot_active[slot] && receive) begin
+        case (block_class[slot])
+          CLASS_DATA, CLASS_INVALID: begin
+            if (frame_state_next == FRAME_PREAMBLE) begin
+              for (int unsigned lane = 0; lane < SLOT_BYTES; lane++) begin
+                slot_keep[lane] = (4'(lane) >= start_offset_next);
+              end
+              beat_next.sof = 1'b1;
+              beat_next.sof_idx = 4'(slot * SLOT_BYTES) | start_offset_next;
+              frame_state_next = FRAME_OPEN;
+              poison_next = 1'b0;
+            end else if (frame_state_next == FRAME_OPEN) begin
+              slot_keep = '1;
+            end
+            if ((frame_state_next == FRAME_OPEN) && (block_class[slot] == CLASS_INVALID)) begin
+              poison_next = 1'b1;
+            end
+          end
+          CLASS_TERMINATE: begin
+            // A terminate straight after the start opens nothing, whatever bytes it carries,
+            // because the frame's first byte must come in a data block.
+            if (frame_state_next == FRAME_OPEN) begin
+              for (int unsigned lane = 0; lane < SLOT_BYTES; lane++) begin
+                slot_keep[lane] = (4'(lane) < term_bytes[slot]);
+              end
+              beat_next.eof = 1'b1;
+            end
+            frame_state_next = FRAME_IDLE;
+          end
+          CLASS_START: begin
+            if (frame_state_next == FRAME_OPEN) begin
+              beat_next.eof = 1'b1;
+              poison_next = 1'b1;
+              sequence_error = 1'b1;
+            end
+            frame_state_next  = FRAME_PREAMBLE;
+            start_offset_next = start_lane[slot];
+          end
+          CLASS_CONTROL: begin
+            if (frame_state_next == FRAME_OPEN) begin
+              beat_next.eof = 1'b1;
+              poison_next = 1'b1;
+              sequence_error = 1'b1;
+            end
+            frame_state_next = FRAME_IDLE;
+          end
+          default: begin
+            frame_state_next = FRAME_IDLE;
+          end
+        endcase
+      end
+      beat_next.keep[slot*SLOT_BYTES+:SLOT_BYTES] = slot_keep;
+      if ((frame_state_next == FRAME_OPEN) || beat_next.eof) begin
+        beat_next.err = beat_next.err || poison_next;
+      end
+    end
+  end
+
+  // state registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history      <= SCRAMBLER_SEED;
+      frame_state  <= FRAME_IDLE;
+      start_offset <= '0;
+      poison       <= 1'b0;
+      link_up_q    <= 1'b0;
+    end else begin
+      history      <= history_next;
+      frame_state  <= frame_state_next;
+      start_offset <= start_offset_next;
+      poison       <= poison_next;
+      link_up_q    <= link_up;
+    end
+  end
+
+  // beat register, data and stamp without reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_marks <= '0;
+    end else begin
+      beat_marks       <= beat_next;
+      beat_marks.data  <= '0;
+      beat_marks.stamp <= '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    beat_data  <= beat_next.data;
+    beat_stamp <= beat_next.stamp;
+  end
+
+  always_comb begin
+    beat       = beat_marks;
+    beat.data  = beat_data;
+    beat.stamp = beat_stamp;
+  end
+
+  // events
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_evt <= '0;
+      events  <= '0;
+    end else begin
+      dec_evt.sync_hdr       <= slot_active & header_bad;
+      dec_evt.block_type     <= slot_active & type_bad;
+      dec_evt.seq            <= sequence_error;
+      dec_evt.link_down      <= link_up_q && !link_up;
+      events                 <= '0;
+      events[CNT_SYNC_HDR]   <= |(slot_active & header_bad);
+      events[CNT_BLOCK_TYPE] <= |(slot_active & type_bad);
+      events[CNT_SEQUENCE]   <= sequence_error;
+    end
+  end
+
+  // checks
+  a_sof_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) beat.sof |-> (beat.sof_idx[1:0] == 2'd0))
+  else $error("af_rx_decode: frame start off a four-byte boundary");
+
+  a_sof_keep :
+  assert property (@(posedge clk) disable iff (!rst_n) beat.sof |-> beat.keep[beat.sof_idx])
+  else $error("af_rx_decode: frame start without its first byte");
+
+  a_keep_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (beat.keep != '0) |-> beat.valid)
+  else $error("af_rx_decode: frame bytes in an empty beat");
+
+  a_eof_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (beat.sof || beat.eof) |-> beat.valid)
+  else $error("af_rx_decode: frame mark in an empty beat");
+
+  a_state_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_state inside {FRAME_IDLE, FRAME_PREAMBLE, FRAME_OPEN})
+  else $error("af_rx_decode: illegal frame state");
+
+endmodule
