@@ -358,6 +358,10 @@ evaluates the rule too, so an order that fits starts at once. An order whose sta
 before it starts is dropped and counted in ``CANCEL``. Clearing ``ENABLE`` cancels every order that
 has not started.
 
+The queue evaluates the rule for every entry from the previous cycle's live count and margin, so a
+deferred start can come one cycle after the rule allows it but never before. Cancelled orders
+leave from the head one per cycle, so each one counts in ``CANCEL``.
+
 Host frames are sent only when no order is queued, and frames switch only at frame boundaries.
 
 Margin *M*

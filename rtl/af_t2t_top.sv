@@ -360,7 +360,6 @@ module af_t2t_top
     .out_blk       (commit_blk),
     .out_take      (commit_blk_take),
     .qstate        (qstate),
-    .vbc           (vbc),
     .order_done    (order_done),
     .order_done_idx(order_done_idx),
     .events        (ev_commit)

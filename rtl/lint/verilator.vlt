@@ -6,3 +6,8 @@ lint_off -rule DECLFILENAME -file "*/af_pkg.sv"
 
 // Resets also feed the disable clauses of the concurrent assertions, which lint takes for a synchronous use
 lint_off -rule SYNCASYNCNET
+
+// The queue reads only its own fields of the configuration, fire and parser event structs
+lint_off -rule UNUSEDSIGNAL -file "*/af_order_queue.sv" -match "Bits of signal are not used: 'cfg'*"
+lint_off -rule UNUSEDSIGNAL -file "*/af_order_queue.sv" -match "Bits of signal are not used: 'fire'*"
+lint_off -rule UNUSEDSIGNAL -file "*/af_order_queue.sv" -match "Bits of signal are not used: 'parse_evt'*"
