@@ -521,7 +521,8 @@ way. After reset every entry is invalid and every arm is clear.
 
 Updates are hitless. Each lookup uses one whole version of its entry and arm: either all of a
 command's effect or none of it. A command is held while a lookup of the same set is between its
-table read and its fire decision. Between a lookup and a command on the same entry the order is
+table read and its fire decision, and a command that lands in the cycle of a same-set fire
+decision is ordered after that lookup. Between a lookup and a command on the same entry the order is
 otherwise free: a message in flight when the command is written may see either version.
 
 Counters

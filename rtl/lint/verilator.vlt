@@ -11,3 +11,6 @@ lint_off -rule SYNCASYNCNET
 lint_off -rule UNUSEDSIGNAL -file "*/af_order_queue.sv" -match "Bits of signal are not used: 'cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*/af_order_queue.sv" -match "Bits of signal are not used: 'fire'*"
 lint_off -rule UNUSEDSIGNAL -file "*/af_order_queue.sv" -match "Bits of signal are not used: 'parse_evt'*"
+
+// The trigger table reads only the margin and the template descriptors' enable and length
+lint_off -rule UNUSEDSIGNAL -file "*/af_trigger_table.sv" -match "Bits of signal are not used: 'cfg'*"

@@ -1,0 +1,29 @@
+# Trigger table unit tests
+TT_DIR := dv/unit/trigger_table
+TT_BUILD = $(BUILD)/table
+TT_SOURCES := rtl/af_pkg.sv rtl/macros/fakeram7_256x256.sv rtl/macros/fakeram_256x128.sv \
+  rtl/af_ram_sp.sv rtl/af_trigger_table.sv $(TT_DIR)/tt_model.sv $(TT_DIR)/tb_trigger_table.sv
+TT_SEED ?= 1
+
+.PHONY: test-table-directed test-table-random-1 test-table-random-2 test-table-random-3
+
+$(TT_BUILD)/tb.f: $(TT_SOURCES)
+	mkdir -p $(TT_BUILD)
+	printf '%s\n' $(abspath $(TT_SOURCES)) > $@
+
+# $(call tt_run,NAME,SEED,PLUSARGS)
+tt_run = cd $(TT_BUILD) && $(call sim_run,tb_trigger_table,tb.f,$(2),af_trigger_table,$(3)) \
+  > $(1).log 2>&1; status=$$?; tail -3 $(1).log; \
+  grep -q 'tb_trigger_table: PASS' $(1).log && [ $$status -eq 0 ]
+
+test-table-directed: $(TT_BUILD)/tb.f
+	$(call tt_run,directed,$(TT_SEED),$(call sim_plusarg,test=directed))
+
+test-table-random-1: $(TT_BUILD)/tb.f
+	$(call tt_run,random-1,$(TT_SEED),$(call sim_plusarg,test=random) $(call sim_plusarg,variant=1) $(call sim_plusarg,cycles=300000))
+
+test-table-random-2: $(TT_BUILD)/tb.f
+	$(call tt_run,random-2,$(shell expr $(TT_SEED) + 1),$(call sim_plusarg,test=random) $(call sim_plusarg,variant=2) $(call sim_plusarg,cycles=300000))
+
+test-table-random-3: $(TT_BUILD)/tb.f
+	$(call tt_run,random-3,$(shell expr $(TT_SEED) + 2),$(call sim_plusarg,test=random) $(call sim_plusarg,variant=3) $(call sim_plusarg,cycles=300000))
