@@ -27,3 +27,7 @@ test-table-random-2: $(TT_BUILD)/tb.f
 
 test-table-random-3: $(TT_BUILD)/tb.f
 	$(call tt_run,random-3,$(shell expr $(TT_SEED) + 2),$(call sim_plusarg,test=random) $(call sim_plusarg,variant=3) $(call sim_plusarg,cycles=300000))
+
+# every table test, the target the table's mutants run against
+.PHONY: test-table
+test-table: test-table-directed test-table-random-1 test-table-random-2 test-table-random-3
