@@ -529,7 +529,8 @@ Counters
 ~~~~~~~~
 
 Counters are 32 bits, read-only, count one per event and wrap. ``CMD.CNT_CLEAR`` sets all of them to
-zero; an event in the same cycle as the clear is lost.
+zero at the end of the cycle after the write is accepted (the cycle in which ``bvalid`` rises), and
+an event in that cycle is lost.
 
 .. list-table::
    :header-rows: 1

@@ -1,4 +1,5 @@
 rtl/af_pkg.sv
+rtl/af_regs_pkg.sv
 rtl/af_reset_sync.sv
 rtl/macros/fakeram7_256x256.sv
 rtl/macros/fakeram_256x128.sv
@@ -6,6 +7,8 @@ rtl/macros/fakeregfile_128x64.sv
 rtl/af_ram_sp.sv
 rtl/af_ram_1r1w.sv
 rtl/af_fifo.sv
+rtl/af_counters.sv
+rtl/af_regs_tmpl.sv
 rtl/af_regs.sv
 rtl/af_lane_lock.sv
 rtl/af_rx_decode.sv

@@ -1,0 +1,571 @@
+// Copy of every received frame to the host stream. Beats from the parser are aligned, packed into
+// 16-byte lines from frame byte 0 and written to a 4 KB line buffer. A frame is admitted at its
+// first byte only while the buffer has room for a frame of MAX_FRAME bytes, so the receive side
+// never waits. Once a frame has ended and its verdict has arrived, its length and verdict go to a
+// descriptor FIFO, and the read side streams its lines with tuser[0] set on the last beat of a
+// failed frame.
+module af_rx_copy
+  import af_pkg::*;
+#(
+    parameter type cfg_t = af_pkg::af_dp_cfg_t,
+    parameter type pbeat_t = af_pkg::af_pbeat_t,
+    parameter type vbc_t = af_pkg::af_vbc_t,
+    parameter type events_t = af_pkg::af_events_t
+) (
+    input  logic                     clk,
+    // assertions are disabled by the synchronized reset
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                     rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input  cfg_t                     cfg,
+    input  pbeat_t                   pbeat,
+    input  vbc_t                     vbc,
+    output logic    [         127:0] m_tdata,
+    output logic    [BEAT_BYTES-1:0] m_tkeep,
+    output logic                     m_tlast,
+    output logic    [           0:0] m_tuser,
+    output logic                     m_tvalid,
+    input  logic                     m_tready,
+    output events_t                  events
+);
+
+  localparam int unsigned LINE_W = 8 * BEAT_BYTES;
+  localparam int unsigned BUF_LINES = RX_COPY_BYTES / BEAT_BYTES;
+  localparam int unsigned ADDR_W = $clog2(BUF_LINES);
+  localparam int unsigned PTR_W = ADDR_W + 1;
+  localparam int unsigned BYTE_IDX_W = $clog2(BEAT_BYTES);
+  localparam int unsigned BYTE_COUNT_W = $clog2(BEAT_BYTES + 1);
+  localparam int unsigned FILL_W = BYTE_COUNT_W + 1;
+  localparam int unsigned BEATS_W = LEN_W - BYTE_IDX_W + 1;
+  localparam int unsigned DESC_DEPTH = 64;
+  localparam int unsigned HELD_W = $clog2(DESC_DEPTH + 1);
+  localparam int unsigned END_DEPTH = 4;
+  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned WQ_DEPTH = 2;
+
+  localparam logic [PTR_W-1:0] BUF_LINES_PTR = PTR_W'(BUF_LINES);
+  localparam logic [BEATS_W-1:0] NEED_RESET = BEATS_W'(MAX_LEN_LIMIT / BEAT_BYTES);
+  localparam logic [FILL_W-1:0] LINE_BYTES = FILL_W'(BEAT_BYTES);
+
+  typedef enum logic [1:0] {
+    FRAME_IDLE,
+    FRAME_OPEN,
+    FRAME_SKIP
+  } frame_state_e;
+
+  typedef struct packed {
+    logic [ADDR_W-1:0] addr;
+    logic [LINE_W-1:0] data;
+  } line_t;
+
+  typedef struct packed {
+    logic [FID_W-1:0] fid;
+    logic [LEN_W-1:0] len;
+    logic fail;
+    logic [PTR_W-1:0] end_ptr;
+  } ended_t;
+
+  typedef struct packed {
+    logic [LEN_W-1:0] len;
+    logic fail;
+  } desc_t;
+
+  typedef struct packed {
+    logic [LINE_W-1:0] data;
+    logic [BEAT_BYTES-1:0] keep;
+    logic last;
+    logic fail;
+  } out_t;
+
+  typedef struct packed {
+    logic [BEAT_BYTES-1:0] keep;
+    logic last;
+    logic fail;
+  } meta_t;
+
+  // align stage
+  logic [BEAT_BYTES-1:0][7:0] kept_bytes;
+  logic [BYTE_IDX_W-1:0] first_byte;
+  logic [BYTE_COUNT_W-1:0] byte_count;
+  logic align_valid;
+  logic align_sof;
+  logic align_eof;
+  logic [FID_W-1:0] align_fid;
+  logic [BYTE_COUNT_W-1:0] align_count;
+  logic [LINE_W-1:0] align_data;
+
+  // verdicts by frame ID
+  logic [NUM_FIDS-1:0] verdict_done;
+  logic [NUM_FIDS-1:0] verdict_fail;
+
+  // pack stage state
+  frame_state_e state;
+  logic [LINE_W-1:0] acc;
+  logic [BYTE_IDX_W-1:0] fill;
+  logic [LEN_W-1:0] frame_len;
+  logic [LEN_W-1:0] frame_limit;
+  logic [FID_W-1:0] frame_fid;
+  logic frame_fail;
+  logic frame_cut;
+  logic first_frame;
+  logic [BEATS_W-1:0] need_lines;
+  logic [PTR_W-1:0] wptr;
+  logic [HELD_W-1:0] frames_held;
+
+  // pack stage decisions
+  logic new_frame;
+  logic close_old;
+  logic old_flush;
+  logic eof_new;
+  logic [PTR_W-1:0] used_lines;
+  logic [PTR_W-1:0] free_lines;
+  logic admit;
+  logic drop;
+  logic into_frame;
+  logic [LEN_W-1:0] base_len;
+  logic [LEN_W-1:0] base_limit;
+  logic [BYTE_IDX_W-1:0] base_fill;
+  logic [LINE_W-1:0] base_acc;
+  logic fits;
+  logic take;
+  logic [2*LINE_W-1:0] merged;
+  logic [FILL_W-1:0] total;
+  logic full_line;
+  logic [FILL_W-1:0] rem_fill;
+  logic [LINE_W-1:0] rem_data;
+  logic eof_own;
+  logic eof_flush;
+  logic [LEN_W-1:0] frame_len_next;
+  logic [1:0] line_valid;
+  line_t [1:0] new_line;
+  logic [1:0] new_count;
+
+  // write queue to the line buffer
+  line_t [WQ_DEPTH-1:0] wq;
+  logic [1:0] wq_count;
+  line_t [WQ_DEPTH:0] cand;
+  logic [2:0] cand_count;
+  logic ram_we;
+  line_t ram_line;
+
+  // ended frames waiting for their verdict
+  logic end_push;
+  ended_t end_in;
+  logic end_pop;
+  ended_t end_head;
+  logic end_full;
+  logic end_empty;
+  logic [$clog2(END_DEPTH+1)-1:0] end_count;
+  logic [PTR_W-1:0] written_ptr;
+  logic [PTR_W-1:0] written_ahead;
+  logic end_written;
+
+  // descriptors
+  desc_t desc_in;
+  desc_t desc_head;
+  logic desc_full;
+  logic desc_empty;
+  logic [$clog2(DESC_DEPTH+1)-1:0] desc_count;
+  logic desc_pop;
+
+  // read side
+  logic [PTR_W-1:0] rptr;
+  logic [BEATS_W-1:0] rd_beat;
+  logic [BEATS_W-1:0] frame_beats;
+  logic rd_last;
+  logic issue;
+  logic issue_q;
+  meta_t meta;
+  meta_t meta_q;
+  logic [LINE_W-1:0] ram_rdata;
+  out_t out_in;
+  out_t out_head;
+  logic out_full;
+  logic out_empty;
+  logic [OUT_COUNT_W-1:0] out_count;
+  logic out_pop;
+
+  logic copy_event;
+  logic drop_event;
+  logic unused_inputs;
+
+  assign unused_inputs = ^{cfg, pbeat.beat.err, pbeat.beat.sof_idx, pbeat.beat.stamp};
+
+  // align: frame bytes moved down to byte 0, other bytes zero
+  always_comb begin
+    first_byte = '0;
+    byte_count = '0;
+    for (int unsigned index = 0; index < BEAT_BYTES; index++) begin
+      kept_bytes[index] = pbeat.beat.keep[index] ? pbeat.beat.data[index] : 8'd0;
+      byte_count = byte_count + BYTE_COUNT_W'(pbeat.beat.keep[index]);
+    end
+    for (int index = BEAT_BYTES - 1; index >= 0; index--) begin
+      if (pbeat.beat.keep[index]) begin
+        first_byte = BYTE_IDX_W'(unsigned'(index));
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      align_valid <= 1'b0;
+      align_sof   <= 1'b0;
+      align_eof   <= 1'b0;
+      align_fid   <= '0;
+      align_count <= '0;
+    end else begin
+      align_valid <= pbeat.beat.valid;
+      align_sof   <= pbeat.beat.valid && pbeat.beat.sof;
+      align_eof   <= pbeat.beat.valid && pbeat.beat.eof;
+      align_fid   <= pbeat.fid;
+      align_count <= pbeat.beat.valid ? byte_count : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    align_data <= LINE_W'(kept_bytes) >> (8 * first_byte);
+  end
+
+  // verdicts; a new frame clears its ID's entry unless the verdict comes in the same cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      verdict_done <= '0;
+      verdict_fail <= '0;
+    end else begin
+      for (int unsigned fid = 0; fid < NUM_FIDS; fid++) begin
+        if (vbc.valid && (vbc.fid == FID_W'(fid))) begin
+          verdict_done[fid] <= 1'b1;
+          verdict_fail[fid] <= !vbc.pass;
+        end else if (pbeat.beat.valid && pbeat.beat.sof && (pbeat.fid == FID_W'(fid))) begin
+          verdict_done[fid] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // admission
+  assign new_frame = align_valid && align_sof;
+  assign close_old = new_frame && (state != FRAME_IDLE);
+  assign old_flush = close_old && (state == FRAME_OPEN) && (fill != '0);
+  assign eof_new = align_eof && !close_old;
+  assign used_lines = wptr + PTR_W'(old_flush) - rptr;
+  assign free_lines = BUF_LINES_PTR - used_lines;
+  assign admit = new_frame && (free_lines >= need_lines) && (frames_held < HELD_W'(DESC_DEPTH));
+  assign drop = new_frame && !admit;
+
+  // packing
+  assign into_frame = admit || (!new_frame && align_valid && (state == FRAME_OPEN));
+  assign base_len = new_frame ? '0 : frame_len;
+  assign base_limit = new_frame ? LEN_W'({need_lines, BYTE_IDX_W'(0)}) : frame_limit;
+  assign base_fill = new_frame ? '0 : fill;
+  assign base_acc = new_frame ? '0 : acc;
+  assign fits = (base_len + LEN_W'(align_count)) <= base_limit;
+  assign take = into_frame && fits && (new_frame || !frame_cut);
+  assign merged = {{LINE_W{1'b0}}, base_acc}
+      | ({{LINE_W{1'b0}}, take ? align_data : {LINE_W{1'b0}}} << (8 * base_fill));
+  assign total = FILL_W'(base_fill) + (take ? FILL_W'(align_count) : '0);
+  assign full_line = total >= LINE_BYTES;
+  assign rem_fill = full_line ? total - LINE_BYTES : total;
+  assign rem_data = full_line ? merged[LINE_W+:LINE_W] : merged[LINE_W-1:0];
+  assign eof_own = into_frame && eof_new;
+  assign eof_flush = eof_own && (rem_fill != '0);
+  assign frame_len_next = base_len + (take ? LEN_W'(align_count) : '0);
+
+  // lines written this cycle, oldest first
+  always_comb begin
+    line_valid[0] = old_flush || (take && full_line) || eof_flush;
+    line_valid[1] = (old_flush && take && full_line) || (take && full_line && eof_flush);
+    new_line[0].addr = wptr[ADDR_W-1:0];
+    new_line[1].addr = wptr[ADDR_W-1:0] + 1'b1;
+    if (old_flush) begin
+      new_line[0].data = acc;
+    end else if (take && full_line) begin
+      new_line[0].data = merged[LINE_W-1:0];
+    end else begin
+      new_line[0].data = rem_data;
+    end
+    new_line[1].data = old_flush ? merged[LINE_W-1:0] : rem_data;
+    new_count = 2'(line_valid[0]) + 2'(line_valid[1]);
+  end
+
+  // frame ends go to the verdict wait queue
+  always_comb begin
+    end_push = 1'b0;
+    end_in   = '0;
+    if (close_old && (state == FRAME_OPEN)) begin
+      end_push       = 1'b1;
+      end_in.fid     = frame_fid;
+      end_in.len     = frame_len;
+      end_in.fail    = frame_fail;
+      end_in.end_ptr = wptr + PTR_W'(old_flush);
+    end else if (eof_own) begin
+      end_push       = 1'b1;
+      end_in.fid     = new_frame ? align_fid : frame_fid;
+      end_in.len     = frame_len_next;
+      end_in.fail    = (new_frame ? first_frame : frame_fail) || !fits;
+      end_in.end_ptr = wptr + PTR_W'(new_count);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state       <= FRAME_IDLE;
+      fill        <= '0;
+      frame_len   <= '0;
+      frame_limit <= '0;
+      frame_fid   <= '0;
+      frame_fail  <= 1'b0;
+      frame_cut   <= 1'b0;
+      first_frame <= 1'b1;
+      need_lines  <= NEED_RESET;
+      wptr        <= '0;
+    end else begin
+      need_lines <= BEATS_W'((cfg.max_frame + LEN_W'(BEAT_BYTES - 1)) >> BYTE_IDX_W);
+      wptr       <= wptr + PTR_W'(new_count);
+      if (new_frame) begin
+        if (admit) begin
+          state       <= eof_new ? FRAME_IDLE : FRAME_OPEN;
+          frame_fid   <= align_fid;
+          frame_fail  <= first_frame || !fits;
+          frame_cut   <= !fits;
+          frame_limit <= base_limit;
+          first_frame <= 1'b0;
+        end else begin
+          state <= eof_new ? FRAME_IDLE : FRAME_SKIP;
+        end
+      end else if (align_valid && align_eof) begin
+        state <= FRAME_IDLE;
+      end else if (into_frame && !fits) begin
+        frame_fail <= 1'b1;
+        frame_cut  <= 1'b1;
+      end
+      if (into_frame) begin
+        frame_len <= frame_len_next;
+        fill      <= eof_own ? '0 : BYTE_IDX_W'(rem_fill);
+      end else if (close_old) begin
+        fill <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (into_frame) begin
+      acc <= rem_data;
+    end
+  end
+
+  // write queue: one line a cycle to the buffer, in order
+  always_comb begin
+    cand = '0;
+    for (int unsigned index = 0; index <= WQ_DEPTH; index++) begin
+      if (index < 32'(wq_count)) begin
+        cand[index] = wq[index];
+      end else if (index - 32'(wq_count) < 2) begin
+        cand[index] = new_line[index-32'(wq_count)];
+      end
+    end
+    cand_count = 3'(wq_count) + 3'(new_count);
+    ram_we     = cand_count != '0;
+    ram_line   = cand[0];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wq_count <= '0;
+    end else begin
+      wq_count <= ram_we ? 2'(cand_count - 1'b1) : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wq[0] <= cand[1];
+    wq[1] <= cand[2];
+  end
+
+  af_ram_1r1w #(
+      .WORDS(BUF_LINES),
+      .WIDTH(LINE_W)
+  ) u_buffer (
+      .clk  (clk),
+      .we   (ram_we),
+      .waddr(ram_line.addr),
+      .wdata(ram_line.data),
+      .re   (issue),
+      .raddr(rptr[ADDR_W-1:0]),
+      .rdata(ram_rdata)
+  );
+
+  // verdict wait; a frame moves on once its verdict is known and its last line is written
+  af_fifo #(
+      .WIDTH($bits(ended_t)),
+      .DEPTH(END_DEPTH)
+  ) u_ended (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .push (end_push),
+      .wdata(end_in),
+      .pop  (end_pop),
+      .rdata(end_head),
+      .full (end_full),
+      .empty(end_empty),
+      .count(end_count)
+  );
+
+  assign written_ptr = wptr - PTR_W'(wq_count);
+  assign written_ahead = written_ptr - end_head.end_ptr;
+  assign end_written = !written_ahead[ADDR_W];
+  assign end_pop = !end_empty && verdict_done[end_head.fid] && end_written && !desc_full;
+  assign desc_in.len = end_head.len;
+  assign desc_in.fail = end_head.fail || verdict_fail[end_head.fid];
+
+  af_fifo #(
+      .WIDTH($bits(desc_t)),
+      .DEPTH(DESC_DEPTH)
+  ) u_desc (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .push (end_pop),
+      .wdata(desc_in),
+      .pop  (desc_pop),
+      .rdata(desc_head),
+      .full (desc_full),
+      .empty(desc_empty),
+      .count(desc_count)
+  );
+
+  // frames admitted and not yet read out
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frames_held <= '0;
+    end else if (admit && !desc_pop) begin
+      frames_held <= frames_held + 1'b1;
+    end else if (desc_pop && !admit) begin
+      frames_held <= frames_held - 1'b1;
+    end
+  end
+
+  // read side: one line a cycle while the output queue has room
+  assign frame_beats = BEATS_W'((desc_head.len + LEN_W'(BEAT_BYTES - 1)) >> BYTE_IDX_W);
+  assign rd_last = (rd_beat + 1'b1) == frame_beats;
+  assign issue = !desc_empty && ((32'(out_count) + 32'(issue_q)) < OUT_DEPTH);
+  assign desc_pop = issue && rd_last;
+
+  always_comb begin
+    meta.last = rd_last;
+    meta.fail = rd_last && desc_head.fail;
+    meta.keep = '1;
+    if (rd_last && (desc_head.len[BYTE_IDX_W-1:0] != '0)) begin
+      meta.keep = ~({BEAT_BYTES{1'b1}} << desc_head.len[BYTE_IDX_W-1:0]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rptr    <= '0;
+      rd_beat <= '0;
+      issue_q <= 1'b0;
+      meta_q  <= '0;
+    end else begin
+      issue_q <= issue;
+      if (issue) begin
+        rptr    <= rptr + 1'b1;
+        rd_beat <= rd_last ? '0 : rd_beat + 1'b1;
+        meta_q  <= meta;
+      end
+    end
+  end
+
+  assign out_in.data = ram_rdata;
+  assign out_in.keep = meta_q.keep;
+  assign out_in.last = meta_q.last;
+  assign out_in.fail = meta_q.fail;
+
+  af_fifo #(
+      .WIDTH($bits(out_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .push (issue_q),
+      .wdata(out_in),
+      .pop  (out_pop),
+      .rdata(out_head),
+      .full (out_full),
+      .empty(out_empty),
+      .count(out_count)
+  );
+
+  assign m_tvalid = !out_empty;
+  assign m_tdata  = out_head.data;
+  assign m_tkeep  = out_head.keep;
+  assign m_tlast  = out_head.last;
+  assign m_tuser  = out_head.fail;
+  assign out_pop  = m_tvalid && m_tready;
+
+  // counter events
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_event <= 1'b0;
+      drop_event <= 1'b0;
+    end else begin
+      copy_event <= admit;
+      drop_event <= drop;
+    end
+  end
+
+  always_comb begin
+    events                  = '0;
+    events[CNT_COPY_FRAMES] = copy_event;
+    events[CNT_COPY_DROP]   = drop_event;
+  end
+
+  // stream rules
+  // verilog_format: off
+  property held_until_ready(valid, ready, payload);
+    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(payload);
+  endproperty
+  // verilog_format: on
+
+  a_valid_held :
+  assert property (held_until_ready(m_tvalid, m_tready, out_head))
+  else $error("af_rx_copy: beat dropped or changed before tready");
+
+  a_keep_inner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_tvalid && !m_tlast |-> (m_tkeep == '1) && !m_tuser[0])
+  else $error("af_rx_copy: partial keep or tuser before the last beat");
+
+  a_keep_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_tvalid && m_tlast |-> m_tkeep[0] && (((m_tkeep + 1'b1) & m_tkeep) == '0))
+  else $error("af_rx_copy: last keep not contiguous from byte 0");
+
+  // queues and buffer
+  a_write_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) cand_count <= 3'(WQ_DEPTH + 1))
+  else $error("af_rx_copy: more lines than the write queue holds");
+
+  a_ended_room :
+  assert property (@(posedge clk) disable iff (!rst_n) end_push |-> !end_full)
+  else $error("af_rx_copy: verdict wait queue overflow");
+
+  a_out_room :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_q |-> !out_full)
+  else $error("af_rx_copy: output queue overflow");
+
+  a_buffer_room :
+  assert property (@(posedge clk) disable iff (!rst_n) (wptr - rptr) <= BUF_LINES_PTR)
+  else $error("af_rx_copy: line buffer overrun");
+
+  a_frames_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(frames_held) >= 32'(desc_count) + 32'(end_count))
+  else $error("af_rx_copy: frame count below queued frames");
+
+  a_frame_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state == FRAME_OPEN) |-> (frame_len <= frame_limit))
+  else $error("af_rx_copy: frame past its reserved room");
+
+endmodule
