@@ -194,7 +194,8 @@ module af_order_queue
   assign head_rule_ok = |(head_sel & rule_ok_q) && margin_stable;
   assign head_start_ok = head_valid && cfg.enable && !head_fail && (head_pass || head_rule_ok);
 
-  // Cancels leave one at a time from the head, so each one counts.
+  // Cancels leave one at a time from the head, so each one counts. Clearing ENABLE also fails
+  // every order not yet started, so they are all cancelled even if ENABLE comes back at once.
   assign head_drop = head_valid && (head_fail || !cfg.enable);
 
   // entry flags and age
@@ -236,7 +237,13 @@ module af_order_queue
       older_q <= older_d;
       margin_q <= cfg.margin;
       for (int unsigned entry = 0; entry < QUEUE_DEPTH; entry++) begin
-        state_q[entry] <= fire_mask[entry] ? fire_state : state_d[entry];
+        if (fire_mask[entry]) begin
+          state_q[entry] <= (cfg.enable || order_start_fire) ? fire_state : VS_FAIL;
+        end else if (!cfg.enable && held_q[entry] && !started_q[entry]) begin
+          state_q[entry] <= VS_FAIL;
+        end else begin
+          state_q[entry] <= state_d[entry];
+        end
       end
     end
   end
