@@ -403,7 +403,9 @@ A template is *busy* while its ``ENABLE`` is set or its ``IN_USE`` is not zero. 
 ``TD_HDR``, ``TD_PATCH`` or ``TD_OFFSETS`` of a busy template is refused and sets
 ``FLAGS.TMPL_DESC_REFUSED``. A write to ``TD_CTRL`` that would change ``LENGTH`` of a busy template,
 or that would store a ``LENGTH`` outside 60 to 256, is refused and flagged the same way. A write to
-``TD_CTRL`` that keeps ``LENGTH`` always takes effect, so a template can be disabled at any time.
+``TD_CTRL`` that keeps ``LENGTH`` takes effect, so a template can be disabled at any time, except
+that setting ``ENABLE`` while a template RAM write to that template is still pending
+(``STATUS.TR_BUSY``) is refused and flagged the same way.
 Disabling a template stops new fires on it. Orders already fired keep the descriptor fields they
 took at fire.
 

@@ -67,6 +67,7 @@ module af_regs_tmpl
   logic tt_rarm;
   tt_cmd_t tt_cmd_q;
   tram_cmd_t tram_cmd_q;
+  logic td_write_pending;
 
   // descriptor checks
   assign td_index = write_sel.index[TMPL_W-1:0];
@@ -75,8 +76,12 @@ module af_regs_tmpl
     wstrb[3] ? wdata[24] : desc[td_index].length[8],
     wstrb[2] ? wdata[23:16] : desc[td_index].length[7:0]
   };
-  assign td_ctrl_refused = (td_length_written != desc[td_index].length)
-      && (td_busy || (td_length_written < TD_LENGTH_MIN) || (td_length_written > TD_LENGTH_MAX));
+  // The framer may hold a template RAM write back behind order reads, so a template cannot be
+  // enabled until its pending write has landed, or an order could read a half-written image.
+  assign td_write_pending = tr_busy && tram_cmd_q.write && (tram_cmd_q.tmpl == td_index);
+  assign td_ctrl_refused = ((td_length_written != desc[td_index].length)
+      && (td_busy || (td_length_written < TD_LENGTH_MIN) || (td_length_written > TD_LENGTH_MAX)))
+      || (td_write_pending && wstrb[0] && wdata[0]);
 
   // command checks
   assign tr_tmpl = wdata[7:4];
