@@ -18,6 +18,11 @@ rtl/af_verdict.sv
 rtl/af_feed_framer.sv
 rtl/af_trigger_table.sv
 rtl/af_order_queue.sv
+rtl/af_host_tx.sv
+rtl/af_tx_crc.sv
+rtl/af_tx_patch.sv
+rtl/af_tx_stream.sv
+rtl/af_tx_tail.sv
 rtl/af_tx_framer.sv
 rtl/af_tx_commit.sv
 rtl/af_tx_lanes.sv
