@@ -128,14 +128,6 @@ package af_pkg;
     logic [STAMP_W-1:0] stamp;
   } af_beat_t;
 
-  // decoder events, one pulse per block
-  typedef struct packed {
-    logic [SLOTS-1:0] sync_hdr;
-    logic [SLOTS-1:0] block_type;
-    logic seq;
-    logic link_down;
-  } af_dec_evt_t;
-
   // beat tagged with its frame ID by the parser
   typedef struct packed {
     af_beat_t beat;
@@ -187,14 +179,22 @@ package af_pkg;
     logic [LEN_W-1:0] remain;
   } af_rx_live_t;
 
-  // parser to feed framer, one beat ahead of extraction
+  // parser to feed framer, one beat ahead of extraction; offsets count from the UDP payload
   typedef struct packed {
     logic valid;
+    logic sof;
     logic [FID_W-1:0] fid;
     logic feed;
+    logic [LEN_W-1:0] pay_len;
     logic [BEAT_BYTES-1:0][7:0] data;
     logic [BEAT_BYTES-1:0] keep;
     logic [LEN_W-1:0] offset;
+    logic [BEAT_BYTES/8-1:0] msg_valid;
+    logic [BEAT_BYTES/8-1:0][LEN_W-1:0] msg_start;
+    logic [BEAT_BYTES/8-1:0][LEN_W-1:0] msg_len;
+    logic [BEAT_BYTES/8-1:0][7:0] msg_type;
+    logic msg_short;
+    logic msg_trunc;
     logic [STAMP_W-1:0] stamp;
   } af_walk_t;
 

@@ -6,8 +6,7 @@ module af_rx_decode
   import af_pkg::*;
 #(
     parameter type lane_blk_t = af_pkg::af_lane_blk_t,
-    parameter type beat_t = af_pkg::af_beat_t,
-    parameter type dec_evt_t = af_pkg::af_dec_evt_t
+    parameter type beat_t = af_pkg::af_beat_t
 ) (
     input  logic       clk,
     input  logic       rst_n,
@@ -15,7 +14,6 @@ module af_rx_decode
     input  logic       link_up,
     input  lane_blk_t  in_blk [SLOTS],
     output beat_t      beat,
-    output dec_evt_t   dec_evt,
     output af_events_t events
 );
 
@@ -52,7 +50,6 @@ module af_rx_decode
   logic [3:0] start_offset_next;
   logic poison;
   logic poison_next;
-  logic link_up_q;
 
   logic [SLOTS-1:0] slot_active;
   logic [SLOTS-1:0][PAYLOAD_W-1:0] payload;
@@ -285,13 +282,11 @@ module af_rx_decode
       frame_state  <= FRAME_IDLE;
       start_offset <= '0;
       poison       <= 1'b0;
-      link_up_q    <= 1'b0;
     end else begin
       history      <= history_next;
       frame_state  <= frame_state_next;
       start_offset <= start_offset_next;
       poison       <= poison_next;
-      link_up_q    <= link_up;
     end
   end
 
@@ -320,13 +315,8 @@ module af_rx_decode
   // events
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dec_evt <= '0;
-      events  <= '0;
+      events <= '0;
     end else begin
-      dec_evt.sync_hdr       <= slot_active & header_bad;
-      dec_evt.block_type     <= slot_active & type_bad;
-      dec_evt.seq            <= sequence_error;
-      dec_evt.link_down      <= link_up_q && !link_up;
       events                 <= '0;
       events[CNT_SYNC_HDR]   <= |(slot_active & header_bad);
       events[CNT_BLOCK_TYPE] <= |(slot_active & type_bad);

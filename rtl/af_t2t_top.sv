@@ -2,53 +2,53 @@
 module af_t2t_top
   import af_pkg::*;
 #(
-  parameter af_cfg_t CFG = AF_CFG
+    parameter af_cfg_t CFG = AF_CFG
 ) (
-  input  logic                          clk,
-  input  logic                          rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // lanes
-  input  logic [LANES-1:0][BLOCK_W-1:0] rx_block,
-  input  logic [LANES-1:0]              rx_valid,
-  output logic [LANES-1:0]              rx_slip,
-  input  logic [LANES-1:0]              tx_ready,
-  output logic [LANES-1:0][BLOCK_W-1:0] tx_block,
-  output logic [LANES-1:0]              tx_valid,
+    // lanes
+    input  logic [LANES-1:0][BLOCK_W-1:0] rx_block,
+    input  logic [LANES-1:0]              rx_valid,
+    output logic [LANES-1:0]              rx_slip,
+    input  logic [LANES-1:0]              tx_ready,
+    output logic [LANES-1:0][BLOCK_W-1:0] tx_block,
+    output logic [LANES-1:0]              tx_valid,
 
-  // register slave
-  input  logic [15:0]                   s_axil_awaddr,
-  input  logic                          s_axil_awvalid,
-  output logic                          s_axil_awready,
-  input  logic [31:0]                   s_axil_wdata,
-  input  logic [3:0]                    s_axil_wstrb,
-  input  logic                          s_axil_wvalid,
-  output logic                          s_axil_wready,
-  output logic [1:0]                    s_axil_bresp,
-  output logic                          s_axil_bvalid,
-  input  logic                          s_axil_bready,
-  input  logic [15:0]                   s_axil_araddr,
-  input  logic                          s_axil_arvalid,
-  output logic                          s_axil_arready,
-  output logic [31:0]                   s_axil_rdata,
-  output logic [1:0]                    s_axil_rresp,
-  output logic                          s_axil_rvalid,
-  input  logic                          s_axil_rready,
+    // register slave
+    input  logic [15:0] s_axil_awaddr,
+    input  logic        s_axil_awvalid,
+    output logic        s_axil_awready,
+    input  logic [31:0] s_axil_wdata,
+    input  logic [ 3:0] s_axil_wstrb,
+    input  logic        s_axil_wvalid,
+    output logic        s_axil_wready,
+    output logic [ 1:0] s_axil_bresp,
+    output logic        s_axil_bvalid,
+    input  logic        s_axil_bready,
+    input  logic [15:0] s_axil_araddr,
+    input  logic        s_axil_arvalid,
+    output logic        s_axil_arready,
+    output logic [31:0] s_axil_rdata,
+    output logic [ 1:0] s_axil_rresp,
+    output logic        s_axil_rvalid,
+    input  logic        s_axil_rready,
 
-  // RX copy master
-  output logic [127:0]                  m_axis_rx_tdata,
-  output logic [15:0]                   m_axis_rx_tkeep,
-  output logic                          m_axis_rx_tlast,
-  output logic [0:0]                    m_axis_rx_tuser,
-  output logic                          m_axis_rx_tvalid,
-  input  logic                          m_axis_rx_tready,
+    // RX copy master
+    output logic [127:0] m_axis_rx_tdata,
+    output logic [ 15:0] m_axis_rx_tkeep,
+    output logic         m_axis_rx_tlast,
+    output logic [  0:0] m_axis_rx_tuser,
+    output logic         m_axis_rx_tvalid,
+    input  logic         m_axis_rx_tready,
 
-  // host TX slave
-  input  logic [127:0]                  s_axis_tx_tdata,
-  input  logic [15:0]                   s_axis_tx_tkeep,
-  input  logic                          s_axis_tx_tlast,
-  input  logic [0:0]                    s_axis_tx_tuser,
-  input  logic                          s_axis_tx_tvalid,
-  output logic                          s_axis_tx_tready
+    // host TX slave
+    input  logic [127:0] s_axis_tx_tdata,
+    input  logic [ 15:0] s_axis_tx_tkeep,
+    input  logic         s_axis_tx_tlast,
+    input  logic [  0:0] s_axis_tx_tuser,
+    input  logic         s_axis_tx_tvalid,
+    output logic         s_axis_tx_tready
 );
 
   // reset and cycle stamp
@@ -56,9 +56,9 @@ module af_t2t_top
   logic [STAMP_W-1:0] stamp;
 
   af_reset_sync u_reset_sync (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .rst_sync_n(rst_sync_n)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(rst_sync_n)
   );
 
   always_ff @(posedge clk or negedge rst_sync_n) begin
@@ -91,7 +91,7 @@ module af_t2t_top
   af_tram_rsp_t tram_rsp;
 
   // counter events from every unit
-  af_events_t ev_lane [LANES];
+  af_events_t ev_lane[LANES];
   af_events_t ev_decode;
   af_events_t ev_parser;
   af_events_t ev_verdict;
@@ -112,91 +112,89 @@ module af_t2t_top
   end
 
   af_regs #(
-    .CFG(CFG)
+      .CFG(CFG)
   ) u_regs (
-    .clk           (clk),
-    .rst_n         (rst_sync_n),
-    .s_axil_awaddr (s_axil_awaddr),
-    .s_axil_awvalid(s_axil_awvalid),
-    .s_axil_awready(s_axil_awready),
-    .s_axil_wdata  (s_axil_wdata),
-    .s_axil_wstrb  (s_axil_wstrb),
-    .s_axil_wvalid (s_axil_wvalid),
-    .s_axil_wready (s_axil_wready),
-    .s_axil_bresp  (s_axil_bresp),
-    .s_axil_bvalid (s_axil_bvalid),
-    .s_axil_bready (s_axil_bready),
-    .s_axil_araddr (s_axil_araddr),
-    .s_axil_arvalid(s_axil_arvalid),
-    .s_axil_arready(s_axil_arready),
-    .s_axil_rdata  (s_axil_rdata),
-    .s_axil_rresp  (s_axil_rresp),
-    .s_axil_rvalid (s_axil_rvalid),
-    .s_axil_rready (s_axil_rready),
-    .cfg           (cfg),
-    .cnt_clear     (cnt_clear),
-    .events        (events),
-    .lat_valid     (lat_valid),
-    .lat_cycles    (lat_cycles),
-    .ip_id         (ip_id),
-    .ip_id_inc     (ip_id_inc),
-    .tmpl_seq      (tmpl_seq),
-    .tmpl_seq_inc  (tmpl_seq_inc),
-    .tmpl_in_use   (tmpl_in_use),
-    .queue_count   (queue_count),
-    .lane_locked   (lane_locked),
-    .link_up       (link_up),
-    .host_tx_sync  (host_tx_sync),
-    .seq_expected  (seq_expected),
-    .seq_valid     (seq_valid),
-    .tt_cmd        (tt_cmd),
-    .tt_rsp        (tt_rsp),
-    .tram_cmd      (tram_cmd),
-    .tram_rsp      (tram_rsp)
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .cfg           (cfg),
+      .cnt_clear     (cnt_clear),
+      .events        (events),
+      .lat_valid     (lat_valid),
+      .lat_cycles    (lat_cycles),
+      .ip_id         (ip_id),
+      .ip_id_inc     (ip_id_inc),
+      .tmpl_seq      (tmpl_seq),
+      .tmpl_seq_inc  (tmpl_seq_inc),
+      .tmpl_in_use   (tmpl_in_use),
+      .queue_count   (queue_count),
+      .lane_locked   (lane_locked),
+      .link_up       (link_up),
+      .host_tx_sync  (host_tx_sync),
+      .seq_expected  (seq_expected),
+      .seq_valid     (seq_valid),
+      .tt_cmd        (tt_cmd),
+      .tt_rsp        (tt_rsp),
+      .tram_cmd      (tram_cmd),
+      .tram_rsp      (tram_rsp)
   );
 
   // lane lock, one per lane; 10G and 25G use lane 0
-  af_lane_blk_t lane_blk [LANES];
+  af_lane_blk_t lane_blk[LANES];
   logic [LANES-1:0] lane_used;
 
-  assign lane_used = (cfg.mode == MODE_40G) ? {LANES{1'b1}} : {{(LANES-1){1'b0}}, 1'b1};
+  assign lane_used = (cfg.mode == MODE_40G) ? {LANES{1'b1}} : {{(LANES - 1) {1'b0}}, 1'b1};
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     af_lane_lock #(
-      .LANE(lane)
+        .LANE(lane)
     ) u_lane_lock (
-      .clk     (clk),
-      .rst_n   (rst_sync_n),
-      .used    (lane_used[lane]),
-      .rx_block(rx_block[lane]),
-      .rx_valid(rx_valid[lane]),
-      .rx_slip (rx_slip[lane]),
-      .lane_blk(lane_blk[lane]),
-      .locked  (lane_locked[lane]),
-      .stamp   (stamp),
-      .events  (ev_lane[lane])
+        .clk     (clk),
+        .rst_n   (rst_sync_n),
+        .used    (lane_used[lane]),
+        .rx_block(rx_block[lane]),
+        .rx_valid(rx_valid[lane]),
+        .rx_slip (rx_slip[lane]),
+        .lane_blk(lane_blk[lane]),
+        .locked  (lane_locked[lane]),
+        .stamp   (stamp),
+        .events  (ev_lane[lane])
     );
   end
 
   // 40G marker lock and deskew sit here; lane 0 feeds the decoder directly in 10G and 25G
-  af_lane_blk_t dec_in [SLOTS];
+  af_lane_blk_t dec_in[SLOTS];
 
   assign dec_in[0] = lane_blk[0];
   assign dec_in[1] = '0;
-  assign link_up = lane_locked[0] && (cfg.mode != MODE_40G);
+  assign link_up   = lane_locked[0] && (cfg.mode != MODE_40G);
 
   af_beat_t beat;
-  af_dec_evt_t dec_evt;
 
   af_rx_decode u_rx_decode (
-    .clk    (clk),
-    .rst_n  (rst_sync_n),
-    .enable (cfg.enable),
-    .link_up(link_up),
-    .in_blk (dec_in),
-    .beat   (beat),
-    .dec_evt(dec_evt),
-    .events (ev_decode)
+      .clk    (clk),
+      .rst_n  (rst_sync_n),
+      .enable (cfg.enable),
+      .link_up(link_up),
+      .in_blk (dec_in),
+      .beat   (beat),
+      .events (ev_decode)
   );
 
   // parser
@@ -206,15 +204,15 @@ module af_t2t_top
   af_walk_t walk;
 
   af_frame_parser u_frame_parser (
-    .clk      (clk),
-    .rst_n    (rst_sync_n),
-    .cfg      (cfg),
-    .beat     (beat),
-    .pbeat    (pbeat),
-    .parse_evt(parse_evt),
-    .live     (live),
-    .walk     (walk),
-    .events   (ev_parser)
+      .clk      (clk),
+      .rst_n    (rst_sync_n),
+      .cfg      (cfg),
+      .beat     (beat),
+      .pbeat    (pbeat),
+      .parse_evt(parse_evt),
+      .live     (live),
+      .walk     (walk),
+      .events   (ev_parser)
   );
 
   // FCS and verdict
@@ -223,36 +221,36 @@ module af_t2t_top
   logic [NUM_FIDS-1:0][1:0] vstate;
 
   af_fcs_check u_fcs_check (
-    .clk    (clk),
-    .rst_n  (rst_sync_n),
-    .beat   (beat),
-    .fcs_res(fcs_res)
+      .clk    (clk),
+      .rst_n  (rst_sync_n),
+      .beat   (beat),
+      .fcs_res(fcs_res)
   );
 
   af_verdict u_verdict (
-    .clk      (clk),
-    .rst_n    (rst_sync_n),
-    .parse_evt(parse_evt),
-    .fcs_res  (fcs_res),
-    .vbc      (vbc),
-    .vstate   (vstate),
-    .events   (ev_verdict)
+      .clk      (clk),
+      .rst_n    (rst_sync_n),
+      .parse_evt(parse_evt),
+      .fcs_res  (fcs_res),
+      .vbc      (vbc),
+      .vstate   (vstate),
+      .events   (ev_verdict)
   );
 
   // feed framer
   af_lookup_t lookup;
 
   af_feed_framer u_feed_framer (
-    .clk         (clk),
-    .rst_n       (rst_sync_n),
-    .cfg         (cfg),
-    .cnt_clear   (cnt_clear),
-    .walk        (walk),
-    .vbc         (vbc),
-    .lookup      (lookup),
-    .seq_expected(seq_expected),
-    .seq_valid   (seq_valid),
-    .events      (ev_feed)
+      .clk         (clk),
+      .rst_n       (rst_sync_n),
+      .cfg         (cfg),
+      .cnt_clear   (cnt_clear),
+      .walk        (walk),
+      .vbc         (vbc),
+      .lookup      (lookup),
+      .seq_expected(seq_expected),
+      .seq_valid   (seq_valid),
+      .events      (ev_feed)
   );
 
   // trigger table
@@ -261,19 +259,19 @@ module af_t2t_top
   logic queue_full;
 
   af_trigger_table u_trigger_table (
-    .clk       (clk),
-    .rst_n     (rst_sync_n),
-    .cfg       (cfg),
-    .lookup    (lookup),
-    .vstate    (vstate),
-    .vbc       (vbc),
-    .live      (live),
-    .queue_full(queue_full),
-    .fire      (fire),
-    .tmpl_pre  (tmpl_pre),
-    .tt_cmd    (tt_cmd),
-    .tt_rsp    (tt_rsp),
-    .events    (ev_table)
+      .clk       (clk),
+      .rst_n     (rst_sync_n),
+      .cfg       (cfg),
+      .lookup    (lookup),
+      .vstate    (vstate),
+      .vbc       (vbc),
+      .live      (live),
+      .queue_full(queue_full),
+      .fire      (fire),
+      .tmpl_pre  (tmpl_pre),
+      .tt_cmd    (tt_cmd),
+      .tt_rsp    (tt_rsp),
+      .events    (ev_table)
   );
 
   // order queue
@@ -289,28 +287,28 @@ module af_t2t_top
   logic [QUEUE_DEPTH-1:0][1:0] qstate;
 
   af_order_queue u_order_queue (
-    .clk             (clk),
-    .rst_n           (rst_sync_n),
-    .cfg             (cfg),
-    .fire            (fire),
-    .vbc             (vbc),
-    .vstate          (vstate),
-    .parse_evt       (parse_evt),
-    .live            (live),
-    .full            (queue_full),
-    .count           (queue_count),
-    .head_valid      (head_valid),
-    .head_order      (head_order),
-    .head_idx        (head_idx),
-    .head_start_ok   (head_start_ok),
-    .fire_idx        (fire_idx),
-    .order_start     (order_start),
-    .order_start_fire(order_start_fire),
-    .order_done      (order_done),
-    .order_done_idx  (order_done_idx),
-    .qstate          (qstate),
-    .tmpl_in_use     (tmpl_in_use),
-    .events          (ev_queue)
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .cfg             (cfg),
+      .fire            (fire),
+      .vbc             (vbc),
+      .vstate          (vstate),
+      .parse_evt       (parse_evt),
+      .live            (live),
+      .full            (queue_full),
+      .count           (queue_count),
+      .head_valid      (head_valid),
+      .head_order      (head_order),
+      .head_idx        (head_idx),
+      .head_start_ok   (head_start_ok),
+      .fire_idx        (fire_idx),
+      .order_start     (order_start),
+      .order_start_fire(order_start_fire),
+      .order_done      (order_done),
+      .order_done_idx  (order_done_idx),
+      .qstate          (qstate),
+      .tmpl_in_use     (tmpl_in_use),
+      .events          (ev_queue)
   );
 
   // TX framer, commit point and output stage
@@ -321,80 +319,80 @@ module af_t2t_top
   logic fast_start;
 
   af_tx_framer u_tx_framer (
-    .clk             (clk),
-    .rst_n           (rst_sync_n),
-    .cfg             (cfg),
-    .fire            (fire),
-    .tmpl_pre        (tmpl_pre),
-    .head_valid      (head_valid),
-    .head_order      (head_order),
-    .head_idx        (head_idx),
-    .head_start_ok   (head_start_ok),
-    .fire_idx        (fire_idx),
-    .order_start     (order_start),
-    .order_start_fire(order_start_fire),
-    .fast_start      (fast_start),
-    .ip_id           (ip_id),
-    .ip_id_inc       (ip_id_inc),
-    .tmpl_seq        (tmpl_seq),
-    .tmpl_seq_inc    (tmpl_seq_inc),
-    .tram_cmd        (tram_cmd),
-    .tram_rsp        (tram_rsp),
-    .blk             (frame_blk),
-    .blk_take        (frame_blk_take),
-    .host_tdata      (s_axis_tx_tdata),
-    .host_tkeep      (s_axis_tx_tkeep),
-    .host_tlast      (s_axis_tx_tlast),
-    .host_tuser      (s_axis_tx_tuser),
-    .host_tvalid     (s_axis_tx_tvalid),
-    .host_tready     (s_axis_tx_tready),
-    .host_tx_sync    (host_tx_sync),
-    .events          (ev_framer)
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .cfg             (cfg),
+      .fire            (fire),
+      .tmpl_pre        (tmpl_pre),
+      .head_valid      (head_valid),
+      .head_order      (head_order),
+      .head_idx        (head_idx),
+      .head_start_ok   (head_start_ok),
+      .fire_idx        (fire_idx),
+      .order_start     (order_start),
+      .order_start_fire(order_start_fire),
+      .fast_start      (fast_start),
+      .ip_id           (ip_id),
+      .ip_id_inc       (ip_id_inc),
+      .tmpl_seq        (tmpl_seq),
+      .tmpl_seq_inc    (tmpl_seq_inc),
+      .tram_cmd        (tram_cmd),
+      .tram_rsp        (tram_rsp),
+      .blk             (frame_blk),
+      .blk_take        (frame_blk_take),
+      .host_tdata      (s_axis_tx_tdata),
+      .host_tkeep      (s_axis_tx_tkeep),
+      .host_tlast      (s_axis_tx_tlast),
+      .host_tuser      (s_axis_tx_tuser),
+      .host_tvalid     (s_axis_tx_tvalid),
+      .host_tready     (s_axis_tx_tready),
+      .host_tx_sync    (host_tx_sync),
+      .events          (ev_framer)
   );
 
   af_tx_commit u_tx_commit (
-    .clk           (clk),
-    .rst_n         (rst_sync_n),
-    .in_blk        (frame_blk),
-    .in_take       (frame_blk_take),
-    .out_blk       (commit_blk),
-    .out_take      (commit_blk_take),
-    .qstate        (qstate),
-    .order_done    (order_done),
-    .order_done_idx(order_done_idx),
-    .events        (ev_commit)
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .in_blk        (frame_blk),
+      .in_take       (frame_blk_take),
+      .out_blk       (commit_blk),
+      .out_take      (commit_blk_take),
+      .qstate        (qstate),
+      .order_done    (order_done),
+      .order_done_idx(order_done_idx),
+      .events        (ev_commit)
   );
 
   af_tx_lanes u_tx_lanes (
-    .clk       (clk),
-    .rst_n     (rst_sync_n),
-    .cfg       (cfg),
-    .stamp     (stamp),
-    .fire      (fire),
-    .fast_start(fast_start),
-    .blk       (commit_blk),
-    .blk_take  (commit_blk_take),
-    .tx_ready  (tx_ready),
-    .tx_block  (tx_block),
-    .tx_valid  (tx_valid),
-    .lat_valid (lat_valid),
-    .lat_cycles(lat_cycles)
+      .clk       (clk),
+      .rst_n     (rst_sync_n),
+      .cfg       (cfg),
+      .stamp     (stamp),
+      .fire      (fire),
+      .fast_start(fast_start),
+      .blk       (commit_blk),
+      .blk_take  (commit_blk_take),
+      .tx_ready  (tx_ready),
+      .tx_block  (tx_block),
+      .tx_valid  (tx_valid),
+      .lat_valid (lat_valid),
+      .lat_cycles(lat_cycles)
   );
 
   // RX copy
   af_rx_copy u_rx_copy (
-    .clk     (clk),
-    .rst_n   (rst_sync_n),
-    .cfg     (cfg),
-    .pbeat   (pbeat),
-    .vbc     (vbc),
-    .m_tdata (m_axis_rx_tdata),
-    .m_tkeep (m_axis_rx_tkeep),
-    .m_tlast (m_axis_rx_tlast),
-    .m_tuser (m_axis_rx_tuser),
-    .m_tvalid(m_axis_rx_tvalid),
-    .m_tready(m_axis_rx_tready),
-    .events  (ev_copy)
+      .clk     (clk),
+      .rst_n   (rst_sync_n),
+      .cfg     (cfg),
+      .pbeat   (pbeat),
+      .vbc     (vbc),
+      .m_tdata (m_axis_rx_tdata),
+      .m_tkeep (m_axis_rx_tkeep),
+      .m_tlast (m_axis_rx_tlast),
+      .m_tuser (m_axis_rx_tuser),
+      .m_tvalid(m_axis_rx_tvalid),
+      .m_tready(m_axis_rx_tready),
+      .events  (ev_copy)
   );
 
 endmodule
