@@ -174,7 +174,10 @@ Host TX slave (AXI4-Stream, 128 bits)
 Host frames pass through a 4,096-byte store-and-forward buffer and are sent only whole. A frame
 is sent with zero padding up to 60 bytes and a computed FCS. A frame longer than ``HOST_TX_CAP``
 is dropped whole and counted in ``HOST_OVER_CAP``. A beat whose ``tkeep`` breaks the rule above
-makes the frame count as aborted. ``tready`` is low only while the buffer lacks room for a beat.
+makes the frame count as aborted. ``tready`` is low only while the buffer lacks room for a beat. The first beat of a frame needs
+room for 60 bytes, the length every frame is padded to. A frame dropped because of ``HOST_TX_EN``
+or the reset rule is not counted in ``HOST_ABORT`` or ``HOST_OVER_CAP``, and abort wins over the
+cap when both apply.
 
 While ``CTRL.HOST_TX_EN`` is low, beats are accepted and dropped. When the bit is set in the middle
 of a frame, that frame is dropped up to its ``tlast``. After a reset every beat up to and including
@@ -410,7 +413,9 @@ Disabling a template stops new fires on it. Orders already fired keep the descri
 took at fire.
 
 Software must place every enabled patch field inside the frame and inside the UDP payload (the IP
-identification is patched at ``IP_OFF`` + 4). The block does not check this.
+identification is patched at ``IP_OFF`` + 4). The block does not check this. ``IP_OFF`` and
+``UDP_OFF`` must be even, as they are in every Ethernet frame, and the UDP checksum must start at
+frame byte 32 or later.
 
 Template RAM
 ~~~~~~~~~~~~

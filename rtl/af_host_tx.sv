@@ -1,0 +1,235 @@
+// Host TX store-and-forward buffer
+//
+// Host beats are written one 16-byte line each into a 256-line ring, and a frame becomes visible to
+// the framer only after its tlast, through a FIFO of frame lengths. A frame that is aborted, over
+// the cap, disabled or cut by a reset is dropped by rewinding the write pointer to its first line.
+// Every frame holds at least four lines, the 60 bytes it is padded to, so at most 64 frames wait.
+module af_host_tx
+  import af_pkg::*;
+#(
+    parameter type dp_cfg_t = af_pkg::af_dp_cfg_t,
+    parameter type events_t = af_pkg::af_events_t,
+    localparam int unsigned LINE_BYTES = BEAT_BYTES,
+    localparam int unsigned LINE_W = 8 * LINE_BYTES,
+    localparam int unsigned KEEP_COUNT_W = $clog2(LINE_BYTES + 1)
+) (
+    input logic    clk,
+    input logic    rst_n,
+    input dp_cfg_t cfg,
+
+    // host stream
+    input  logic [    LINE_W-1:0] s_tdata,
+    input  logic [LINE_BYTES-1:0] s_tkeep,
+    input  logic                  s_tlast,
+    input  logic [           0:0] s_tuser,
+    input  logic                  s_tvalid,
+    output logic                  s_tready,
+    output logic                  sync,
+
+    // framer side
+    output logic                 frame_valid,
+    output logic    [ LEN_W-1:0] frame_len,
+    input  logic                 frame_pop,
+    input  logic                 line_read,
+    output logic    [LINE_W-1:0] line_data,
+    output events_t              events
+);
+
+  localparam int unsigned BUF_LINES = HOST_TX_BYTES / LINE_BYTES;
+  localparam int unsigned ADDR_W = $clog2(BUF_LINES);
+  localparam int unsigned PTR_W = ADDR_W + 1;
+  localparam int unsigned MIN_FRAME_LINES = 4;
+  localparam int unsigned MAX_FRAMES = BUF_LINES / MIN_FRAME_LINES;
+  localparam int unsigned LINE_SHIFT = $clog2(LINE_BYTES);
+
+  logic unused_cfg;
+
+  assign unused_cfg = ^cfg;
+
+  // beat checks
+  logic accept;
+  logic first_beat;
+  logic [KEEP_COUNT_W-1:0] beat_bytes;
+  logic keep_bad;
+  logic beat_abort;
+  logic [LEN_W:0] bytes_next;
+  logic beat_over;
+
+  logic in_frame;
+  logic discard_q;
+  logic abort_q;
+  logic over_q;
+  logic [LEN_W-1:0] frame_bytes;
+
+  always_comb begin
+    beat_bytes = '0;
+    for (int unsigned lane = 0; lane < LINE_BYTES; lane++) begin
+      beat_bytes = beat_bytes + KEEP_COUNT_W'(s_tkeep[lane]);
+    end
+  end
+
+  assign accept = s_tvalid && s_tready;
+  assign first_beat = !in_frame;
+  assign keep_bad = s_tlast ? ((s_tkeep == '0) || ((s_tkeep & (s_tkeep + 1'b1)) != '0))
+                            : (s_tkeep != '1);
+  assign beat_abort = s_tuser[0] || keep_bad;
+  assign bytes_next = {1'b0, first_beat ? LEN_W'(0) : frame_bytes} + (LEN_W + 1)'(beat_bytes);
+  assign beat_over = (bytes_next > {1'b0, cfg.host_tx_cap});
+
+  // Beats of a frame that will be dropped are accepted without room. Enable and sync decide at the
+  // first beat, and an enable that falls on a later beat drops the frame too.
+  logic discard_now;
+  logic abort_now;
+  logic over_now;
+  logic store;
+  logic drop_state;
+
+  assign discard_now = (first_beat ? !sync : discard_q) || !cfg.host_tx_en;
+  assign abort_now = (!first_beat && abort_q) || beat_abort;
+  assign over_now = (!first_beat && over_q) || beat_over;
+  assign store = accept && !discard_now && !abort_now && !over_now;
+  assign drop_state = !cfg.host_tx_en || (first_beat ? !sync : (discard_q || abort_q || over_q));
+
+  // ring pointers, with a wrap bit
+  logic [PTR_W-1:0] wr_base;
+  logic [PTR_W-1:0] wr_ptr;
+  logic [PTR_W-1:0] rd_ptr;
+  logic [PTR_W-1:0] used_lines;
+  logic [PTR_W-1:0] free_lines;
+  logic room;
+  logic [PTR_W-1:0] frame_lines;
+  logic commit;
+
+  assign used_lines = wr_ptr - rd_ptr;
+  assign free_lines = PTR_W'(BUF_LINES) - used_lines;
+  assign room = first_beat ? (free_lines >= PTR_W'(MIN_FRAME_LINES)) : (free_lines != '0);
+
+  assign s_tready = rst_n && (drop_state || room);
+
+  assign commit = accept && s_tlast && !discard_now && !abort_now && !over_now;
+  assign frame_lines = PTR_W'((bytes_next + LEN_W'(LINE_BYTES - 1)) >> LINE_SHIFT);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_frame <= 1'b0;
+      discard_q <= 1'b0;
+      abort_q <= 1'b0;
+      over_q <= 1'b0;
+      frame_bytes <= '0;
+      sync <= 1'b0;
+      wr_base <= '0;
+      wr_ptr <= '0;
+    end else if (accept) begin
+      in_frame <= !s_tlast;
+      discard_q <= discard_now;
+      abort_q <= abort_now;
+      over_q <= over_now;
+      if (!over_now) begin
+        frame_bytes <= bytes_next[LEN_W-1:0];
+      end
+      if (s_tlast) begin
+        sync <= 1'b1;
+      end
+
+      if (commit) begin
+        wr_base <= wr_base + ((frame_lines < PTR_W'(MIN_FRAME_LINES)) ? PTR_W'(MIN_FRAME_LINES)
+                                                                      : frame_lines);
+        wr_ptr <= wr_base + ((frame_lines < PTR_W'(MIN_FRAME_LINES)) ? PTR_W'(MIN_FRAME_LINES)
+                                                                     : frame_lines);
+      end else if (s_tlast) begin
+        wr_ptr <= wr_base;
+      end else if (store) begin
+        wr_ptr <= wr_ptr + 1'b1;
+      end
+    end
+  end
+
+  // line store
+  af_ram_1r1w #(
+      .WORDS(BUF_LINES),
+      .WIDTH(LINE_W)
+  ) u_buffer (
+      .clk  (clk),
+      .we   (store),
+      .waddr(wr_ptr[ADDR_W-1:0]),
+      .wdata(s_tdata),
+      .re   (line_read),
+      .raddr(rd_ptr[ADDR_W-1:0]),
+      .rdata(line_data)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_ptr <= '0;
+    end else if (line_read) begin
+      rd_ptr <= rd_ptr + 1'b1;
+    end
+  end
+
+  // frame lengths
+  localparam int unsigned INFO_COUNT_W = $clog2(MAX_FRAMES + 1);
+
+  logic info_full;
+  logic info_empty;
+  logic [INFO_COUNT_W-1:0] info_count;
+
+  af_fifo #(
+      .WIDTH(LEN_W),
+      .DEPTH(MAX_FRAMES)
+  ) u_lengths (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .push (commit),
+      .wdata(bytes_next[LEN_W-1:0]),
+      .pop  (frame_pop),
+      .rdata(frame_len),
+      .full (info_full),
+      .empty(info_empty),
+      .count(info_count)
+  );
+
+  assign frame_valid = !info_empty;
+
+  // counters, registered to keep the host ports off the counter inputs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      events <= '0;
+    end else begin
+      events <= '0;
+      events[CNT_HOST_TX] <= frame_pop;
+      events[CNT_HOST_ABORT] <= accept && s_tlast && !discard_now && abort_now;
+      events[CNT_HOST_OVER_CAP] <= accept && s_tlast && !discard_now && !abort_now && over_now;
+    end
+  end
+
+  // checks
+  a_store_room :
+  assert property (@(posedge clk) disable iff (!rst_n) store |-> (free_lines != '0))
+  else $error("af_host_tx: line stored without room");
+
+  a_used_range :
+  assert property (@(posedge clk) disable iff (!rst_n) used_lines <= PTR_W'(BUF_LINES))
+  else $error("af_host_tx: ring pointers apart by more than the buffer");
+
+  a_frame_lines :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit |-> (wr_ptr - wr_base + 1'b1 == frame_lines))
+  else $error("af_host_tx: committed frame line count disagrees with its length");
+
+  a_lengths_room :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> !info_full)
+  else $error("af_host_tx: length FIFO full at a commit");
+
+  a_info_count :
+  assert property (@(posedge clk) disable iff (!rst_n) info_count <= INFO_COUNT_W'(MAX_FRAMES))
+  else $error("af_host_tx: length FIFO count out of range");
+
+  a_pop_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_pop |-> frame_valid)
+  else $error("af_host_tx: frame taken with none waiting");
+
+  a_tready_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) s_tvalid && !s_tready |=> s_tvalid)
+  else $error("af_host_tx: host dropped tvalid before tready");
+
+endmodule

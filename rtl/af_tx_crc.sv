@@ -1,0 +1,215 @@
+// TX frame CRC-32 over patched lines
+//
+// Lines arrive at most one per cycle, every one full except the frame's last. Stage 1 folds in the
+// whole line, or the first 0, 4, 8 or 12 bytes of the last one, and feeds the next line straight
+// back. Stage 2 folds in the last line's remaining 0 to 3 bytes, so the frame's CRC is final two
+// cycles after its last line is registered here.
+module af_tx_crc
+  import af_pkg::*;
+#(
+    localparam int unsigned LINE_BYTES = BEAT_BYTES,
+    localparam int unsigned COUNT_W = $clog2(LINE_BYTES + 1),
+    localparam int unsigned CRC_W = 32
+) (
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       in_valid,
+    input  logic                       in_first,
+    input  logic                       in_last,
+    input  logic [LINE_BYTES-1:0][7:0] in_data,
+    input  logic [   COUNT_W-1:0]      in_bytes,
+    output logic [     CRC_W-1:0]      crc,
+    output logic                       crc_done
+);
+
+  localparam logic [CRC_W-1:0] CRC_INIT = '1;
+  localparam int unsigned WORD_BYTES = 4;
+  localparam int unsigned REST_BYTES = WORD_BYTES - 1;
+  localparam int unsigned MASK_W = CRC_W + 8 * LINE_BYTES;
+
+  typedef logic [LINE_BYTES-1:0][7:0] line_t;
+  typedef logic [CRC_W-1:0][MASK_W-1:0] crc_masks_t;
+
+  function automatic logic [CRC_W-1:0] crc_bytes(input logic [CRC_W-1:0] state, input line_t data,
+                                                 input int unsigned count);
+    logic [CRC_W-1:0] value;
+    value = state;
+    for (int unsigned index = 0; index < count; index++) begin
+      value = crc32_byte(value, data[index]);
+    end
+    return value;
+  endfunction
+
+  // The CRC after count bytes is linear in {data, state}. We tabulate, for every result bit, the
+  // input bits it depends on, so synthesis sees one balanced XOR tree per bit instead of a chain.
+  function automatic crc_masks_t crc_masks(input int unsigned count);
+    crc_masks_t masks;
+    logic [MASK_W-1:0] unit;
+    logic [CRC_W-1:0] value;
+    masks = '0;
+    for (int unsigned bit_index = 0; bit_index < CRC_W + 8 * count; bit_index++) begin
+      unit = '0;
+      unit[bit_index] = 1'b1;
+      value = crc_bytes(unit[CRC_W-1:0], line_t'(unit[MASK_W-1:CRC_W]), count);
+      for (int unsigned out_bit = 0; out_bit < CRC_W; out_bit++) begin
+        masks[out_bit][bit_index] = value[out_bit];
+      end
+    end
+    return masks;
+  endfunction
+
+  function automatic logic [CRC_W-1:0] crc_apply(input crc_masks_t masks,
+                                                 input logic [CRC_W-1:0] state, input line_t data);
+    logic [CRC_W-1:0] value;
+    for (int unsigned out_bit = 0; out_bit < CRC_W; out_bit++) begin
+      value[out_bit] = ^({data, state} & masks[out_bit]);
+    end
+    return value;
+  endfunction
+
+  localparam crc_masks_t MASKS_4 = crc_masks(4);
+  localparam crc_masks_t MASKS_8 = crc_masks(8);
+  localparam crc_masks_t MASKS_12 = crc_masks(12);
+  localparam crc_masks_t MASKS_16 = crc_masks(16);
+  localparam crc_masks_t MASKS_1 = crc_masks(1);
+  localparam crc_masks_t MASKS_2 = crc_masks(2);
+  localparam crc_masks_t MASKS_3 = crc_masks(3);
+
+  // input register
+  logic in_valid_q;
+  logic in_first_q;
+  logic in_last_q;
+  line_t data_q;
+  logic [COUNT_W-1:0] bytes_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid_q <= 1'b0;
+      in_first_q <= 1'b0;
+      in_last_q <= 1'b0;
+      bytes_q <= '0;
+    end else begin
+      in_valid_q <= in_valid;
+      if (in_valid) begin
+        in_first_q <= in_first;
+        in_last_q <= in_last;
+        bytes_q <= in_bytes;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      data_q <= in_data;
+    end
+  end
+
+  // stage 1: whole words
+  logic [CRC_W-1:0] stage1_state;
+  logic [CRC_W-1:0] stage1_crc;
+  logic [REST_BYTES-1:0][7:0] rest;
+
+  logic stage1_valid_q;
+  logic [CRC_W-1:0] stage1_crc_q;
+  logic [REST_BYTES-1:0][7:0] rest_q;
+  logic [1:0] rest_bytes_q;
+  logic last_q;
+
+  assign stage1_state = in_first_q ? CRC_INIT : stage1_crc_q;
+
+  always_comb begin
+    case (bytes_q[COUNT_W-1:2])
+      3'd1: begin
+        stage1_crc = crc_apply(MASKS_4, stage1_state, data_q);
+        rest = data_q[WORD_BYTES+:REST_BYTES];
+      end
+      3'd2: begin
+        stage1_crc = crc_apply(MASKS_8, stage1_state, data_q);
+        rest = data_q[2*WORD_BYTES+:REST_BYTES];
+      end
+      3'd3: begin
+        stage1_crc = crc_apply(MASKS_12, stage1_state, data_q);
+        rest = data_q[3*WORD_BYTES+:REST_BYTES];
+      end
+      3'd4: begin
+        stage1_crc = crc_apply(MASKS_16, stage1_state, data_q);
+        rest = '0;
+      end
+      default: begin
+        stage1_crc = stage1_state;
+        rest = data_q[0+:REST_BYTES];
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage1_valid_q <= 1'b0;
+      stage1_crc_q <= CRC_INIT;
+      rest_bytes_q <= '0;
+      last_q <= 1'b0;
+    end else begin
+      stage1_valid_q <= in_valid_q;
+      if (in_valid_q) begin
+        stage1_crc_q <= stage1_crc;
+        rest_bytes_q <= bytes_q[1:0];
+        last_q <= in_last_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid_q) begin
+      rest_q <= rest;
+    end
+  end
+
+  // stage 2: the last 1 to 3 bytes
+  logic [CRC_W-1:0] stage2_crc;
+
+  always_comb begin
+    case (rest_bytes_q)
+      2'd1: stage2_crc = crc_apply(MASKS_1, stage1_crc_q, line_t'(rest_q));
+      2'd2: stage2_crc = crc_apply(MASKS_2, stage1_crc_q, line_t'(rest_q));
+      2'd3: stage2_crc = crc_apply(MASKS_3, stage1_crc_q, line_t'(rest_q));
+      default: stage2_crc = stage1_crc_q;
+    endcase
+  end
+
+  // frame done
+  logic done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crc <= CRC_INIT;
+      done_q <= 1'b0;
+    end else begin
+      if (in_valid && in_first) begin
+        done_q <= 1'b0;
+      end else if (stage1_valid_q && last_q) begin
+        done_q <= 1'b1;
+      end
+      if (stage1_valid_q) begin
+        crc <= stage2_crc;
+      end
+    end
+  end
+
+  assign crc_done = done_q;
+
+  // checks
+  a_full_unless_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_valid && !in_last |-> (in_bytes == COUNT_W'(LINE_BYTES)))
+  else $error("af_tx_crc: short line before the last");
+
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_valid |-> (in_bytes != '0) && (in_bytes <= COUNT_W'(LINE_BYTES)))
+  else $error("af_tx_crc: line byte count out of range");
+
+  a_last_settles :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid && in_last |=> !in_valid)
+  else $error("af_tx_crc: line right after the frame's last");
+
+endmodule

@@ -1,0 +1,854 @@
+// TX framer with frame selection, template RAM, patching, CRC-32 and 64b/66b encoding
+//
+// We pick one frame at a time (queued orders first, host frames only with no order held), read it
+// a 16-byte line at a time into a short line FIFO, patch each line and write its two blocks into a
+// stream of encoded blocks that the commit stage and the output stage pull from. The template read
+// starts from the table's compare stage, so a fast-path order has its first line patched in the
+// fire cycle and its first data block waits behind the start block that the output stage sends on
+// its own. The FCS and terminate blocks follow once the CRC pipeline has the last line.
+module af_tx_framer
+  import af_pkg::*;
+#(
+    parameter type dp_cfg_t = af_pkg::af_dp_cfg_t,
+    parameter type fire_t = af_pkg::af_fire_t,
+    parameter type tmpl_pre_t = af_pkg::af_tmpl_pre_t,
+    parameter type order_t = af_pkg::af_order_t,
+    parameter type tmpl_desc_t = af_pkg::af_tmpl_desc_t,
+    parameter type tram_cmd_t = af_pkg::af_tram_cmd_t,
+    parameter type tram_rsp_t = af_pkg::af_tram_rsp_t,
+    parameter type txblk_t = af_pkg::af_txblk_t,
+    parameter type events_t = af_pkg::af_events_t
+) (
+    input logic    clk,
+    input logic    rst_n,
+    input dp_cfg_t cfg,
+
+    // orders
+    input  fire_t                          fire,
+    input  tmpl_pre_t                      tmpl_pre,
+    input  logic                           head_valid,
+    input  order_t                         head_order,
+    input  logic      [  QIDX_W-1:0]       head_idx,
+    input  logic                           head_start_ok,
+    input  logic      [  QIDX_W-1:0]       fire_idx,
+    output logic                           order_start,
+    output logic                           order_start_fire,
+    output logic                           fast_start,
+    input  logic      [        15:0]       ip_id,
+    output logic                           ip_id_inc,
+    input  logic      [NUM_TMPL-1:0][31:0] tmpl_seq,
+    output logic      [NUM_TMPL-1:0]       tmpl_seq_inc,
+
+    // template RAM host access
+    input  tram_cmd_t tram_cmd,
+    output tram_rsp_t tram_rsp,
+
+    // block stream
+    output txblk_t blk,
+    input  logic   blk_take,
+
+    // host TX
+    input  logic    [127:0] host_tdata,
+    input  logic    [ 15:0] host_tkeep,
+    input  logic            host_tlast,
+    input  logic    [  0:0] host_tuser,
+    input  logic            host_tvalid,
+    output logic            host_tready,
+    output logic            host_tx_sync,
+    output events_t         events
+);
+
+  localparam int unsigned LINE_BYTES = BEAT_BYTES;
+  localparam int unsigned LINE_W = 8 * LINE_BYTES;
+  localparam int unsigned BLOCK_BYTES = PAYLOAD_W / 8;
+  localparam int unsigned BYTE_W = $clog2(LINE_BYTES);
+  localparam int unsigned TMPL_LINE_W = $clog2(TMPL_LINES);
+  localparam int unsigned TRAM_ADDR_W = TMPL_W + TMPL_LINE_W;
+  localparam int unsigned LINE_IDX_W = $clog2(MAX_LEN_LIMIT / LINE_BYTES);
+  localparam int unsigned POS_W = LINE_IDX_W + BYTE_W;
+  localparam int unsigned COUNT_W = $clog2(LINE_BYTES + 1);
+  localparam int unsigned LINE_FIFO_DEPTH = 4;
+  localparam int unsigned LINE_COUNT_W = $clog2(LINE_FIFO_DEPTH + 1);
+  localparam int unsigned LINES_AHEAD = 2;
+  localparam int unsigned STREAM_HALF_DEPTH = 4;
+  localparam int unsigned MIN_FRAME = 60;
+  localparam int unsigned RAW_SUM_W = 20;
+  localparam int unsigned SUM_W = 16;
+  localparam int unsigned TRAM_URGENT = 16;
+  localparam int unsigned TRAM_LIMIT = 64;
+  localparam int unsigned TRAM_WAIT_W = $clog2(TRAM_LIMIT + 1);
+  localparam int unsigned FAST_FIRST_READ = 2;
+
+  typedef enum logic [1:0] {
+    ST_IDLE,
+    ST_BODY,
+    ST_FCS,
+    ST_END
+  } state_e;
+
+  // what the template or host RAM returns next cycle
+  typedef enum logic [1:0] {
+    IF_NONE,
+    IF_FRAME,
+    IF_PRE0,
+    IF_PRE1
+  } inflight_e;
+
+  typedef enum logic [1:0] {
+    PRE_NONE,
+    PRE_SECOND,
+    PRE_DECIDE
+  } pre_phase_e;
+
+  typedef struct packed {
+    tmpl_desc_t  desc;
+    logic [63:0] price;
+    logic [31:0] qty;
+    logic [31:0] instr;
+    logic [31:0] seq;
+    logic [15:0] ip_id;
+  } order_ctx_t;
+
+  typedef logic [LINE_BYTES-1:0][7:0] line_bytes_t;
+
+  typedef struct packed {
+    logic pre;
+    logic [LINE_IDX_W-1:0] index;
+    logic [SUM_W-1:0] ip_csum;
+    logic [SUM_W-1:0] udp_csum;
+    line_bytes_t data;
+  } line_t;
+
+  localparam int unsigned LINE_ENTRY_W = $bits(line_t);
+
+  // UDP checksum words of one little-endian field. A field at an even distance from the UDP header
+  // puts its first byte in the high half of a word, so its 16-bit pieces go in byte-swapped.
+  function automatic logic [RAW_SUM_W-1:0] field_words(
+      input logic [63:0] value, input int unsigned halves, input logic swap, input logic enable);
+    logic [RAW_SUM_W-1:0] sum;
+    logic [15:0] word;
+    sum = '0;
+    for (int unsigned half = 0; half < halves; half++) begin
+      word = value[16*half+:16];
+      sum  = sum + RAW_SUM_W'(swap ? {word[7:0], word[15:8]} : word);
+    end
+    return enable ? sum : '0;
+  endfunction
+
+  function automatic logic [RAW_SUM_W-1:0] udp_words(
+      input logic [3:0] enable, input logic [3:0] swap, input logic [63:0] price,
+      input logic [31:0] qty, input logic [31:0] instr, input logic [31:0] seq);
+    return field_words(price, 4, swap[0], enable[0]) +
+        field_words({32'd0, qty}, 2, swap[1], enable[1]) +
+        field_words({32'd0, instr}, 2, swap[2], enable[2]) +
+        field_words({32'd0, seq}, 2, swap[3], enable[3]);
+  endfunction
+
+  function automatic txblk_t make_blk(input logic [BLOCK_W-1:0] block, input logic order,
+                                      input logic [QIDX_W-1:0] qidx,
+                                      input logic [STAMP_W-1:0] order_stamp);
+    txblk_t value;
+    value = '0;
+    value.valid = 1'b1;
+    value.block = block;
+    value.order = order;
+    value.qidx = qidx;
+    value.stamp = order_stamp;
+    return value;
+  endfunction
+
+  function automatic logic [BLOCK_W-1:0] data_block(input logic [BLOCK_BYTES-1:0][7:0] bytes);
+    return {bytes, SYNC_DATA};
+  endfunction
+
+  logic mode_ok;
+  assign mode_ok = (cfg.mode != MODE_40G);
+
+  // state
+
+  state_e state_q;
+  pre_phase_e pre_phase_q;
+  inflight_e inflight_q;
+  logic inflight_host_q;
+  logic [LINE_IDX_W-1:0] inflight_index_q;
+
+  logic frame_host_q;
+  logic [QIDX_W-1:0] qidx_q;
+  logic [STAMP_W-1:0] stamp_q;
+  logic [TMPL_W-1:0] tmpl_q;
+  logic [LEN_W-1:0] len_q;
+  logic [LEN_W-1:0] host_len_q;
+  logic [LINE_IDX_W-1:0] last_line_q;
+  logic [LINE_IDX_W:0] rd_next_q;
+  logic start_pending_q;
+  order_ctx_t ctx_q;
+  logic [TMPL_W-1:0] pre_tmpl_q;
+  tmpl_desc_t pre_desc_q;
+
+  // line FIFO and stream FIFOs
+
+  logic line_push;
+  line_t line_wdata;
+  line_bytes_t push_data;
+  logic line_pop;
+  line_t line_head;
+  logic line_full;
+  logic line_empty;
+  logic [LINE_COUNT_W-1:0] line_count;
+  logic line_valid;
+
+  logic [LINE_W-1:0] tram_rdata;
+  logic [LINE_W-1:0] host_line_data;
+
+  af_fifo #(
+      .WIDTH(LINE_ENTRY_W),
+      .DEPTH(LINE_FIFO_DEPTH)
+  ) u_line_fifo (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .push (line_push),
+      .wdata(line_wdata),
+      .pop  (line_pop),
+      .rdata(line_head),
+      .full (line_full),
+      .empty(line_empty),
+      .count(line_count)
+  );
+
+  assign line_valid = !line_empty;
+
+  // block stream
+  logic stream_idle;
+  logic room_one;
+  logic room_two;
+  logic [1:0] write_count;
+  txblk_t [1:0] write_blk;
+
+  af_tx_stream #(
+      .txblk_t   (txblk_t),
+      .HALF_DEPTH(STREAM_HALF_DEPTH)
+  ) u_stream (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .write_count(write_count),
+      .write_blk  (write_blk),
+      .room_one   (room_one),
+      .room_two   (room_two),
+      .empty      (stream_idle),
+      .blk        (blk),
+      .blk_take   (blk_take)
+  );
+
+  // frame selection
+
+  logic idle;
+  logic pre_line_ready;
+  logic fast_ok;
+  logic head_go;
+  logic host_go;
+  logic any_start;
+  logic host_frame_valid;
+  logic [LEN_W-1:0] host_frame_len;
+  logic [LEN_W-1:0] host_padded_len;
+
+  assign idle = (state_q == ST_IDLE);
+  assign pre_line_ready = (pre_phase_q == PRE_DECIDE) && line_valid && line_head.pre;
+
+  // A fast start needs an empty stream, which covers the previous frame's idle gap, and the
+  // pre-read line 0 of the fired template at the head of the line FIFO.
+  assign fast_ok = idle && stream_idle && pre_line_ready && fire.valid && fire.start_ok
+                && (fire.tmpl == pre_tmpl_q) && cfg.enable && !head_valid && mode_ok;
+  assign head_go = idle && (pre_phase_q != PRE_SECOND) && head_valid && head_start_ok && mode_ok;
+  // A host frame is chosen only once the stream has drained, so its start block reaches the port
+  // within a few cycles of the choice and an order fired meanwhile does not wait behind it. It also
+  // waits while a table hit or a fire can still claim the framer.
+  assign host_go = idle && stream_idle && (pre_phase_q != PRE_SECOND) && !head_valid && !fire.valid
+                && !tmpl_pre.valid && host_frame_valid && cfg.enable && mode_ok;
+  assign any_start = fast_ok || head_go || host_go;
+
+  assign host_padded_len = (host_frame_len < LEN_W'(MIN_FRAME)) ? LEN_W'(MIN_FRAME)
+                                                                : host_frame_len;
+
+  assign fast_start = fast_ok;
+  assign order_start_fire = fast_ok;
+  assign order_start = head_go;
+  assign ip_id_inc = fast_ok || head_go;
+
+  always_comb begin
+    tmpl_seq_inc = '0;
+    if (fast_ok) begin
+      tmpl_seq_inc[pre_tmpl_q] = 1'b1;
+    end else if (head_go) begin
+      tmpl_seq_inc[head_order.tmpl] = 1'b1;
+    end
+  end
+
+  // order fields at start
+  order_ctx_t fast_ctx;
+  order_ctx_t head_ctx;
+  order_ctx_t start_ctx;
+
+  always_comb begin
+    fast_ctx.desc = pre_desc_q;
+    fast_ctx.price = $unsigned(fire.price);
+    fast_ctx.qty = fire.qty;
+    fast_ctx.instr = fire.instr;
+    fast_ctx.seq = tmpl_seq[pre_tmpl_q];
+    fast_ctx.ip_id = ip_id;
+
+    head_ctx.desc = head_order.desc;
+    head_ctx.price = $unsigned(head_order.price);
+    head_ctx.qty = head_order.qty;
+    head_ctx.instr = head_order.instr;
+    head_ctx.seq = tmpl_seq[head_order.tmpl];
+    head_ctx.ip_id = ip_id;
+
+    start_ctx = fast_ok ? fast_ctx : head_ctx;
+  end
+
+  // line reads
+
+  logic rd_credit;
+  logic body_read;
+  logic tram_frame_read;
+  logic host_read;
+  logic pre_want;
+  logic pre_start;
+  logic pre_second;
+  logic tram_pending_q;
+  tram_cmd_t tram_q;
+  logic [TRAM_WAIT_W-1:0] tram_wait_q;
+  logic tram_urgent;
+  logic tram_go;
+  logic tram_done_q;
+
+  assign rd_credit = (line_count + LINE_COUNT_W'(inflight_q != IF_NONE))
+                  <= LINE_COUNT_W'(LINES_AHEAD);
+  assign body_read = (state_q == ST_BODY) && (rd_next_q <= {1'b0, last_line_q}) && rd_credit;
+  assign tram_frame_read = fast_ok || head_go || (body_read && !frame_host_q);
+  assign host_read = host_go || (body_read && frame_host_q);
+
+  // Template pre-read of lines 0 and 1 for the fire two cycles later. It gives way to frame reads
+  // and to a host command that has waited too long, and is dropped when the fire does not come.
+  assign tram_urgent = tram_pending_q && (tram_wait_q >= TRAM_WAIT_W'(TRAM_URGENT));
+  assign pre_want = tmpl_pre.valid && cfg.enable && mode_ok && !head_valid
+                 && (state_q != ST_BODY) && !any_start
+                 && ((pre_phase_q == PRE_NONE) || ((pre_phase_q == PRE_DECIDE) && !fast_ok));
+  assign pre_start = pre_want && !tram_urgent;
+  assign pre_second = (pre_phase_q == PRE_SECOND);
+  assign tram_go = tram_pending_q && !tram_frame_read && !pre_start && !pre_second;
+
+  // template RAM port
+  logic tram_en;
+  logic tram_we;
+  logic [TRAM_ADDR_W-1:0] tram_addr;
+
+  assign tram_en = tram_frame_read || pre_start || pre_second || tram_go;
+  assign tram_we = tram_go && tram_q.write;
+
+  always_comb begin
+    if (fast_ok) begin
+      tram_addr = {pre_tmpl_q, TMPL_LINE_W'(FAST_FIRST_READ)};
+    end else if (head_go) begin
+      tram_addr = {head_order.tmpl, TMPL_LINE_W'(0)};
+    end else if (body_read) begin
+      tram_addr = {tmpl_q, rd_next_q[TMPL_LINE_W-1:0]};
+    end else if (pre_start) begin
+      tram_addr = {tmpl_pre.tmpl, TMPL_LINE_W'(0)};
+    end else if (pre_second) begin
+      tram_addr = {pre_tmpl_q, TMPL_LINE_W'(1)};
+    end else begin
+      tram_addr = {tram_q.tmpl, tram_q.line};
+    end
+  end
+
+  af_ram_sp #(
+      .WORDS(NUM_TMPL * TMPL_LINES),
+      .WIDTH(LINE_W)
+  ) u_template_ram (
+      .clk  (clk),
+      .en   (tram_en),
+      .we   (tram_we),
+      .addr (tram_addr),
+      .wdata(tram_q.data),
+      .rdata(tram_rdata)
+  );
+
+  // host command
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tram_pending_q <= 1'b0;
+      tram_q <= '0;
+      tram_wait_q <= '0;
+      tram_done_q <= 1'b0;
+    end else begin
+      tram_done_q <= tram_go;
+      if (tram_cmd.valid) begin
+        tram_pending_q <= 1'b1;
+        tram_q <= tram_cmd;
+        tram_wait_q <= '0;
+      end else if (tram_go) begin
+        tram_pending_q <= 1'b0;
+      end else if (tram_pending_q) begin
+        tram_wait_q <= tram_wait_q + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    tram_rsp = '0;
+    tram_rsp.done = tram_done_q;
+    tram_rsp.data = tram_rdata;
+  end
+
+  // in-flight read
+  inflight_e inflight_d;
+  logic [LINE_IDX_W-1:0] inflight_index_d;
+
+  always_comb begin
+    inflight_d = IF_NONE;
+    inflight_index_d = '0;
+    if (fast_ok) begin
+      inflight_d = IF_FRAME;
+      inflight_index_d = LINE_IDX_W'(FAST_FIRST_READ);
+    end else if (head_go || host_go) begin
+      inflight_d = IF_FRAME;
+    end else if (body_read) begin
+      inflight_d = IF_FRAME;
+      inflight_index_d = rd_next_q[LINE_IDX_W-1:0];
+    end else if (pre_start) begin
+      inflight_d = IF_PRE0;
+    end else if (pre_second) begin
+      inflight_d = IF_PRE1;
+      inflight_index_d = LINE_IDX_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inflight_q <= IF_NONE;
+      inflight_host_q <= 1'b0;
+      inflight_index_q <= '0;
+    end else begin
+      inflight_q <= inflight_d;
+      inflight_host_q <= host_read;
+      inflight_index_q <= inflight_index_d;
+    end
+  end
+
+  // The second pre-read line joins the frame only when the fast start is taken.
+  assign line_push = (inflight_q == IF_FRAME) || (inflight_q == IF_PRE0)
+                  || ((inflight_q == IF_PRE1) && fast_ok);
+  assign line_wdata.pre = (inflight_q == IF_PRE0);
+  assign line_wdata.index = inflight_index_q;
+  assign push_data = line_bytes_t'(inflight_host_q ? host_line_data : tram_rdata);
+  assign line_wdata.data = push_data;
+
+  // Template checksums of the arriving line. Both sit at an even offset, ten bytes into the IPv4
+  // header and six into the UDP header, so their word in the line is the header's word plus 5 or 3.
+  localparam logic [BYTE_W-2:0] IP_CSUM_WORD = 5;
+  localparam logic [BYTE_W-2:0] UDP_CSUM_WORD = 3;
+
+  logic push_frame;
+  logic [BYTE_W-2:0] ip_csum_word;
+  logic [BYTE_W-2:0] udp_csum_word;
+
+  assign push_frame = (inflight_q == IF_FRAME);
+  assign ip_csum_word = (push_frame ? ctx_q.desc.ip_off[BYTE_W-1:1]
+                                    : pre_desc_q.ip_off[BYTE_W-1:1]) + IP_CSUM_WORD;
+  assign udp_csum_word = (push_frame ? ctx_q.desc.udp_off[BYTE_W-1:1]
+                                     : pre_desc_q.udp_off[BYTE_W-1:1]) + UDP_CSUM_WORD;
+  assign line_wdata.ip_csum = {push_data[{ip_csum_word, 1'b0}], push_data[{ip_csum_word, 1'b1}]};
+  assign line_wdata.udp_csum = {push_data[{udp_csum_word, 1'b0}], push_data[{udp_csum_word, 1'b1}]};
+
+  // patch stage
+
+  logic [POS_W-1:0] line_pos;
+  logic line_last;
+  logic low_full;
+  logic high_full;
+  logic [1:0] line_blocks;
+  logic line_room;
+  logic [COUNT_W-1:0] line_bytes;
+  logic [LEN_W:0] bytes_left;
+  order_ctx_t patch_ctx;
+  logic [LINE_BYTES-1:0][7:0] patched;
+  logic [LINE_BYTES-1:0][7:0] host_masked;
+  logic [LINE_BYTES-1:0][7:0] line_out;
+  logic udp_csum_here;
+  logic [SUM_W-1:0] udp_sum_q;
+  logic udp_sum_valid_q;
+  logic patch_go;
+  logic pre_drop;
+  logic [QIDX_W-1:0] cur_qidx;
+  logic [STAMP_W-1:0] cur_stamp;
+  logic cur_order;
+
+  assign line_pos = {line_head.index, BYTE_W'(0)};
+  assign line_last = !line_head.pre && (line_head.index == last_line_q);
+  assign bytes_left = {1'b0, len_q} - (LEN_W + 1)'(line_pos);
+  assign low_full = line_head.pre || (bytes_left >= (LEN_W + 1)'(BLOCK_BYTES));
+  assign high_full = line_head.pre || (bytes_left >= (LEN_W + 1)'(LINE_BYTES));
+  assign line_blocks = {1'b0, low_full} + {1'b0, high_full};
+  assign line_bytes = line_last ? COUNT_W'(bytes_left) : COUNT_W'(LINE_BYTES);
+  assign line_room = (line_blocks == 2'd2) ? room_two : (line_blocks == 2'd1) ? room_one : 1'b1;
+
+  assign patch_go = line_valid && (line_head.pre ? fast_ok
+                                                 : ((state_q == ST_BODY) && !start_pending_q
+                                                    && line_room));
+  assign pre_drop = line_valid && line_head.pre && !fast_ok;
+  assign line_pop = patch_go || pre_drop;
+
+  assign patch_ctx = line_head.pre ? fast_ctx : ctx_q;
+  assign cur_order = line_head.pre || !frame_host_q;
+  assign cur_qidx = line_head.pre ? fire_idx : qidx_q;
+  assign cur_stamp = line_head.pre ? fire.stamp : stamp_q;
+
+  af_tx_patch #(
+      .tmpl_desc_t(tmpl_desc_t)
+  ) u_patch (
+      .line_index   (line_head.index[TMPL_LINE_W-1:0]),
+      .line_in      (line_head.data),
+      .desc         (patch_ctx.desc),
+      .price        (patch_ctx.price),
+      .qty          (patch_ctx.qty),
+      .instr        (patch_ctx.instr),
+      .seq          (patch_ctx.seq),
+      .ip_id        (patch_ctx.ip_id),
+      .udp_sum      (udp_sum_q),
+      .ip_csum_old  (line_head.ip_csum),
+      .udp_csum_old (line_head.udp_csum),
+      .line_out     (patched),
+      .udp_csum_here(udp_csum_here)
+  );
+
+  // host padding, also over the reserved lines past a short frame
+  always_comb begin
+    for (int unsigned lane = 0; lane < LINE_BYTES; lane++) begin
+      host_masked[lane] = ((LEN_W + 1)'(line_pos) + (LEN_W + 1)'(lane) < {1'b0, host_len_q})
+                        ? line_head.data[lane] : 8'd0;
+    end
+  end
+
+  assign line_out = cur_order ? patched : host_masked;
+
+  // UDP checksum words. Both candidates for a start are summed in every cycle they can start, so
+  // the late start decision only picks a register. The pick is folded to 16 bits a cycle later.
+  logic [3:0] fast_patch;
+  logic [3:0] fast_swap;
+  tmpl_desc_t pre_desc;
+  logic [3:0] pre_patch_q;
+  logic [3:0] pre_swap_q;
+
+  // patch enables and word swaps of the pre-read template, ready before its fire
+  assign pre_desc = cfg.desc[tmpl_pre.tmpl];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pre_patch_q <= '0;
+      pre_swap_q  <= '0;
+    end else if (pre_start) begin
+      pre_patch_q <= {
+        pre_desc.patch_seq, pre_desc.patch_instr, pre_desc.patch_qty, pre_desc.patch_price
+      };
+      pre_swap_q <= {pre_desc.seq_off[0], pre_desc.instr_off[0], pre_desc.qty_off[0],
+                     pre_desc.price_off[0]} ~^ {4{pre_desc.udp_off[0]}};
+    end
+  end
+  logic [3:0] head_patch;
+  logic [3:0] head_swap;
+
+  assign fast_patch = pre_patch_q;
+  assign fast_swap = pre_swap_q;
+  // A queued order has time to spare, so its sum starts from the registered fields.
+  assign head_patch = {
+    ctx_q.desc.patch_seq, ctx_q.desc.patch_instr, ctx_q.desc.patch_qty, ctx_q.desc.patch_price
+  };
+  assign head_swap = {ctx_q.desc.seq_off[0], ctx_q.desc.instr_off[0], ctx_q.desc.qty_off[0],
+                      ctx_q.desc.price_off[0]} ~^ {4{ctx_q.desc.udp_off[0]}};
+
+  logic [RAW_SUM_W-1:0] fast_sum_q;
+  logic [RAW_SUM_W-1:0] head_sum_q;
+  logic sum_fast_q;
+  logic [1:0] sum_head_q;
+  logic [RAW_SUM_W-1:0] raw_sum;
+  logic [SUM_W:0] fold_sum;
+  logic [SUM_W-1:0] udp_sum;
+
+  assign raw_sum  = sum_head_q[1] ? head_sum_q : fast_sum_q;
+  assign fold_sum = {1'b0, raw_sum[SUM_W-1:0]} + (SUM_W + 1)'(raw_sum[RAW_SUM_W-1:SUM_W]);
+  assign udp_sum  = fold_sum[SUM_W-1:0] + SUM_W'(fold_sum[SUM_W]);
+
+  always_ff @(posedge clk) begin
+    if (pre_phase_q == PRE_DECIDE) begin
+      fast_sum_q <= udp_words(fast_patch, fast_swap, fast_ctx.price, fast_ctx.qty, fast_ctx.instr,
+                              fast_ctx.seq);
+    end
+    head_sum_q <= udp_words(head_patch, head_swap, ctx_q.price, ctx_q.qty, ctx_q.instr, ctx_q.seq);
+  end
+
+  // fast start: fold in the next cycle; queued start: sum in the next cycle, fold in the one after
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_fast_q <= 1'b0;
+      sum_head_q <= '0;
+      udp_sum_q <= '0;
+      udp_sum_valid_q <= 1'b0;
+    end else begin
+      sum_fast_q <= fast_ok;
+      sum_head_q <= {sum_head_q[0], head_go};
+      if (fast_ok || head_go) begin
+        udp_sum_valid_q <= 1'b0;
+      end else if (sum_fast_q || sum_head_q[1]) begin
+        udp_sum_q <= udp_sum;
+        udp_sum_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  // CRC
+  logic [31:0] crc;
+  logic crc_done;
+
+  af_tx_crc u_crc (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_valid(patch_go),
+      .in_first(line_head.index == '0),
+      .in_last (line_last),
+      .in_data (line_out),
+      .in_bytes(line_bytes),
+      .crc     (crc),
+      .crc_done(crc_done)
+  );
+
+  // bytes of the block that also carries the first FCS byte
+  logic [BLOCK_BYTES-1:0][7:0] tail_data_q;
+
+  always_ff @(posedge clk) begin
+    if (patch_go && line_last) begin
+      if (len_q[3]) begin
+        tail_data_q <= line_out[LINE_BYTES-1:BLOCK_BYTES];
+      end else begin
+        tail_data_q <= line_out[BLOCK_BYTES-1:0];
+      end
+    end
+  end
+
+  // tail: FCS, terminate and idle gap
+  txblk_t [2:0] tail_blk;
+  logic tail_three;
+
+  af_tx_tail #(
+      .txblk_t(txblk_t)
+  ) u_tail (
+      .rest      (len_q[2:0]),
+      .data      (tail_data_q),
+      .crc       (crc),
+      .order     (!frame_host_q),
+      .qidx      (qidx_q),
+      .stamp     (stamp_q),
+      .tail_blk  (tail_blk),
+      .tail_three(tail_three)
+  );
+
+  logic tail_first_go;
+  logic tail_end_go;
+  logic start_go;
+
+  assign tail_first_go = (state_q == ST_FCS) && crc_done && room_two;
+  assign tail_end_go = (state_q == ST_END) && room_one;
+  assign start_go = start_pending_q && (line_valid || (inflight_q == IF_FRAME)) && room_one;
+
+  // stream write
+
+  txblk_t start_blk;
+
+  always_comb begin
+    start_blk = make_blk(BLOCK_START, !frame_host_q, qidx_q, stamp_q);
+    start_blk.start = 1'b1;
+  end
+
+  always_comb begin
+    write_count = '0;
+    write_blk   = '0;
+    if (start_go) begin
+      write_count  = 2'd1;
+      write_blk[0] = start_blk;
+    end else if (patch_go) begin
+      write_count = line_blocks;
+      write_blk[0] =
+          make_blk(data_block(line_out[BLOCK_BYTES-1:0]), cur_order, cur_qidx, cur_stamp);
+      write_blk[1] =
+          make_blk(data_block(line_out[LINE_BYTES-1:BLOCK_BYTES]), cur_order, cur_qidx, cur_stamp);
+    end else if (tail_first_go) begin
+      write_count  = 2'd2;
+      write_blk[0] = tail_blk[0];
+      write_blk[1] = tail_blk[1];
+    end else if (tail_end_go) begin
+      write_count  = 2'd1;
+      write_blk[0] = tail_blk[2];
+    end
+  end
+
+  // frame state
+
+  logic [LEN_W-1:0] start_len;
+
+  assign start_len = fast_ok ? LEN_W'(pre_desc_q.length)
+                   : head_go ? LEN_W'(head_order.desc.length) : host_padded_len;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= ST_IDLE;
+      pre_phase_q <= PRE_NONE;
+      pre_tmpl_q <= '0;
+      pre_desc_q <= '0;
+      frame_host_q <= 1'b0;
+      qidx_q <= '0;
+      stamp_q <= '0;
+      tmpl_q <= '0;
+      len_q <= LEN_W'(MIN_FRAME);
+      host_len_q <= '0;
+      last_line_q <= '0;
+      rd_next_q <= '0;
+      start_pending_q <= 1'b0;
+      ctx_q <= '0;
+    end else begin
+      // pre-read
+      if (pre_start) begin
+        pre_phase_q <= PRE_SECOND;
+        pre_tmpl_q  <= tmpl_pre.tmpl;
+        pre_desc_q  <= pre_desc;
+      end else if (pre_phase_q == PRE_SECOND) begin
+        pre_phase_q <= PRE_DECIDE;
+      end else begin
+        pre_phase_q <= PRE_NONE;
+      end
+
+      // frame start
+      if (any_start) begin
+        state_q <= ST_BODY;
+        frame_host_q <= host_go;
+        len_q <= start_len;
+        host_len_q <= host_frame_len;
+        last_line_q <= LINE_IDX_W'((start_len - 1'b1) >> BYTE_W);
+        start_pending_q <= !fast_ok;
+        ctx_q <= start_ctx;
+        rd_next_q <= fast_ok ? (LINE_IDX_W + 1)'(FAST_FIRST_READ + 1) : (LINE_IDX_W + 1)'(1);
+        tmpl_q <= fast_ok ? pre_tmpl_q : head_order.tmpl;
+        qidx_q <= fast_ok ? fire_idx : head_go ? head_idx : '0;
+        stamp_q <= fast_ok ? fire.stamp : head_go ? head_order.stamp : '0;
+      end else begin
+        if (body_read) begin
+          rd_next_q <= rd_next_q + 1'b1;
+        end
+        if (start_go) begin
+          start_pending_q <= 1'b0;
+        end
+        case (state_q)
+          ST_BODY: begin
+            if (patch_go && line_last) begin
+              state_q <= ST_FCS;
+            end
+          end
+          ST_FCS: begin
+            if (tail_first_go) begin
+              state_q <= tail_three ? ST_END : ST_IDLE;
+            end
+          end
+          ST_END: begin
+            if (tail_end_go) begin
+              state_q <= ST_IDLE;
+            end
+          end
+          ST_IDLE: begin
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+  end
+
+  // host TX buffer
+
+  af_host_tx #(
+      .dp_cfg_t(dp_cfg_t),
+      .events_t(events_t)
+  ) u_host_tx (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg        (cfg),
+      .s_tdata    (host_tdata),
+      .s_tkeep    (host_tkeep),
+      .s_tlast    (host_tlast),
+      .s_tuser    (host_tuser),
+      .s_tvalid   (host_tvalid),
+      .s_tready   (host_tready),
+      .sync       (host_tx_sync),
+      .frame_valid(host_frame_valid),
+      .frame_len  (host_frame_len),
+      .frame_pop  (host_go),
+      .line_read  (host_read),
+      .line_data  (host_line_data),
+      .events     (events)
+  );
+
+  logic unused_inputs;
+
+  assign unused_inputs = ^{fire.fid, head_order.fid, tram_q.valid};
+
+  // checks
+
+  a_one_start :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({fast_ok, head_go, host_go}))
+  else $error("af_tx_framer: two frame starts in one cycle");
+
+  a_fast_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) fast_ok |-> stream_idle && line_count == 1)
+  else $error("af_tx_framer: fast start with blocks pending");
+
+  a_one_writer :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {start_go, patch_go, tail_first_go, tail_end_go}
+  ))
+  else $error("af_tx_framer: two stream writers in one cycle");
+
+  a_line_room :
+  assert property (@(posedge clk) disable iff (!rst_n) line_push |-> !line_full)
+  else $error("af_tx_framer: line FIFO overflow");
+
+  a_pre_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) pre_second |-> !tram_frame_read && !host_read)
+  else $error("af_tx_framer: pre-read collides with a frame read");
+
+  a_udp_sum_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    patch_go && cur_order && udp_csum_here |-> udp_sum_valid_q && !line_head.pre)
+  else $error("af_tx_framer: UDP checksum reached before its sum was ready");
+
+  a_csum_even :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fast_ok || head_go |-> !(start_ctx.desc.patch_ipid && start_ctx.desc.ip_off[0])
+                        && !(start_ctx.desc.udp_off[0] && (start_ctx.desc.patch_price
+                             || start_ctx.desc.patch_qty || start_ctx.desc.patch_instr
+                             || start_ctx.desc.patch_seq)))
+  else $error("af_tx_framer: checksum at an odd offset");
+
+  a_tram_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tram_pending_q |-> tram_wait_q < TRAM_WAIT_W'(TRAM_LIMIT - 2))
+  else $error("af_tx_framer: template RAM command not served in time");
+
+  a_tram_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) tram_cmd.valid |-> !tram_pending_q)
+  else $error("af_tx_framer: template RAM command while one is pending");
+
+  a_order_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fast_ok || head_go |-> (start_len >= LEN_W'(MIN_FRAME))
+                        && (start_len <= LEN_W'(TMPL_BYTES)))
+  else $error("af_tx_framer: order template length out of range");
+
+endmodule

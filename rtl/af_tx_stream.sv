@@ -1,0 +1,105 @@
+// TX block stream with two writes and one read per cycle
+//
+// Blocks alternate between two show-ahead FIFOs, so a 16-byte line can leave as two blocks in one
+// cycle while the output stage takes at most one. The read side follows the same alternation.
+module af_tx_stream #(
+    parameter type txblk_t = af_pkg::af_txblk_t,
+    parameter int unsigned HALF_DEPTH = 4
+) (
+    input  logic         clk,
+    input  logic         rst_n,
+    input  logic   [1:0] write_count,
+    input  txblk_t [1:0] write_blk,
+    output logic         room_one,
+    output logic         room_two,
+    output logic         empty,
+    output txblk_t       blk,
+    input  logic         blk_take
+);
+
+  localparam int unsigned TXBLK_W = $bits(txblk_t);
+  localparam int unsigned COUNT_W = $clog2(HALF_DEPTH + 1);
+
+  logic [1:0] push;
+  logic [1:0][TXBLK_W-1:0] wdata;
+  logic [1:0] pop;
+  logic [1:0][TXBLK_W-1:0] rdata;
+  logic [1:0] full;
+  logic [1:0] half_empty;
+  logic [1:0][COUNT_W-1:0] count;
+  logic wr_sel_q;
+  logic rd_sel_q;
+  logic head_valid;
+
+  for (genvar half = 0; half < 2; half++) begin : g_half
+    af_fifo #(
+        .WIDTH(TXBLK_W),
+        .DEPTH(HALF_DEPTH)
+    ) u_fifo (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .push (push[half]),
+        .wdata(wdata[half]),
+        .pop  (pop[half]),
+        .rdata(rdata[half]),
+        .full (full[half]),
+        .empty(half_empty[half]),
+        .count(count[half])
+    );
+  end
+
+  assign room_one = !full[wr_sel_q];
+  assign room_two = !full[0] && !full[1];
+  assign empty = half_empty[0] && half_empty[1];
+
+  // write, first block into the FIFO whose turn it is
+  always_comb begin
+    push = '0;
+    wdata[0] = write_blk[wr_sel_q];
+    wdata[1] = write_blk[!wr_sel_q];
+    if (write_count == 2'd2) begin
+      push = 2'b11;
+    end else if (write_count == 2'd1) begin
+      push[wr_sel_q]  = 1'b1;
+      wdata[wr_sel_q] = write_blk[0];
+    end
+  end
+
+  // read
+  assign head_valid = !half_empty[rd_sel_q];
+  assign blk = head_valid ? txblk_t'(rdata[rd_sel_q]) : txblk_t'('0);
+  assign pop[0] = blk_take && head_valid && !rd_sel_q;
+  assign pop[1] = blk_take && head_valid && rd_sel_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_sel_q <= 1'b0;
+      rd_sel_q <= 1'b0;
+    end else begin
+      wr_sel_q <= wr_sel_q ^ write_count[0];
+      if (blk_take && head_valid) begin
+        rd_sel_q <= !rd_sel_q;
+      end
+    end
+  end
+
+  // checks
+  a_write_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((write_count != 2'd2) || room_two) && ((write_count != 2'd1) || room_one))
+  else $error("af_tx_stream: write without room");
+
+  a_write_count :
+  assert property (@(posedge clk) disable iff (!rst_n) write_count != 2'd3)
+  else $error("af_tx_stream: more than two blocks in one cycle");
+
+  a_halves_in_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (count[wr_sel_q] == count[!wr_sel_q]) || (count[!wr_sel_q] == count[wr_sel_q] + 1'b1))
+  else $error("af_tx_stream: halves out of step");
+
+  a_take_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) blk_take |-> head_valid)
+  else $error("af_tx_stream: block taken from an empty stream");
+
+endmodule
