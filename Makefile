@@ -25,8 +25,10 @@ lint: lint-verilator lint-slang
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) rtl/lint/verilator.vlt -f $(TOP_F)
 
+# Waiver: the unused_* sinks gather bits that a unit ignores on purpose, which Verilator wants
+# named, and slang then reports them as set but never read.
 lint-slang:
-	$(SLANG) --top $(TOP) -f $(TOP_F) -Weverything -Wno-unused-but-set-variable -q
+	$(SLANG) --top $(TOP) -f $(TOP_F) -Weverything -Werror -Wno-unused-but-set-variable -q
 
 elab:
 	mkdir -p $(BUILD)/elab

@@ -320,20 +320,6 @@ package af_pkg;
   } af_tram_rsp_t;
 
   // message template registers
-  typedef struct packed {
-    logic enable;
-    logic [7:0] type_code;
-    logic [7:0] instr_off;
-    logic [7:0] price_off;
-    logic [7:0] qty_off;
-  } af_msg_tmpl_t;
-
-  typedef struct packed {
-    logic enable;
-    logic [31:0] addr;
-    logic [15:0] port;
-  } af_group_t;
-
   // 40GBASE-R marker settings
   typedef struct packed {
     logic [15:0] interval;

@@ -106,7 +106,7 @@ module af_t2t_top
   always_comb begin
     events = ev_decode | ev_parser | ev_verdict | ev_feed | ev_table | ev_queue | ev_framer
            | ev_commit | ev_copy;
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
       events = events | ev_lane[lane];
     end
   end
