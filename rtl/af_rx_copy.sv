@@ -42,11 +42,17 @@ module af_rx_copy
   localparam int unsigned END_DEPTH = 4;
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int unsigned WQ_DEPTH = 2;
+  localparam int unsigned WQ_DEPTH = 3;
+  localparam int unsigned WQ_COUNT_W = $clog2(WQ_DEPTH + 1);
+  localparam int unsigned ROOM_STEPS = 5;
+  localparam int unsigned ROOM_W = PTR_W + 2;
 
   localparam logic [PTR_W-1:0] BUF_LINES_PTR = PTR_W'(BUF_LINES);
   localparam logic [BEATS_W-1:0] NEED_RESET = BEATS_W'(MAX_LEN_LIMIT / BEAT_BYTES);
   localparam logic [FILL_W-1:0] LINE_BYTES = FILL_W'(BEAT_BYTES);
+  localparam logic [1:0] ROOM_RESET = {
+    BUF_LINES >= MAX_LEN_LIMIT / BEAT_BYTES + 1, BUF_LINES >= MAX_LEN_LIMIT / BEAT_BYTES
+  };
 
   typedef enum logic [1:0] {
     FRAME_IDLE,
@@ -110,6 +116,8 @@ module af_rx_copy
   logic frame_cut;
   logic first_frame;
   logic [BEATS_W-1:0] need_lines;
+  logic [BEATS_W-1:0] need_next;
+  logic [1:0] room_q;
   logic [PTR_W-1:0] wptr;
   logic [HELD_W-1:0] frames_held;
 
@@ -118,8 +126,12 @@ module af_rx_copy
   logic close_old;
   logic old_flush;
   logic eof_new;
-  logic [PTR_W-1:0] used_lines;
   logic [PTR_W-1:0] free_lines;
+  logic [ROOM_STEPS-1:0] room_ahead;
+  logic [ROOM_STEPS-2:0] room_plain;
+  logic [ROOM_STEPS-2:0] room_flush;
+  logic [1:0] room_step;
+  logic [1:0] room_next;
   logic admit;
   logic drop;
   logic into_frame;
@@ -143,11 +155,12 @@ module af_rx_copy
 
   // write queue to the line buffer
   line_t [WQ_DEPTH-1:0] wq;
-  logic [1:0] wq_count;
-  line_t [WQ_DEPTH:0] cand;
-  logic [2:0] cand_count;
-  logic ram_we;
-  line_t ram_line;
+  logic [WQ_COUNT_W-1:0] wq_count;
+  logic wq_pop;
+  logic [WQ_COUNT_W-1:0] wq_kept;
+  logic [WQ_COUNT_W:0] wq_count_next;
+  line_t [WQ_DEPTH-1:0] wq_next;
+  line_t [WQ_DEPTH:0] wq_shift;
 
   // ended frames waiting for their verdict
   logic end_push;
@@ -249,9 +262,7 @@ module af_rx_copy
   assign close_old = new_frame && (state != FRAME_IDLE);
   assign old_flush = close_old && (state == FRAME_OPEN) && (fill != '0);
   assign eof_new = align_eof && !close_old;
-  assign used_lines = wptr + PTR_W'(old_flush) - rptr;
-  assign free_lines = BUF_LINES_PTR - used_lines;
-  assign admit = new_frame && (free_lines >= need_lines) && (frames_held < HELD_W'(DESC_DEPTH));
+  assign admit = new_frame && room_q[old_flush] && (frames_held < HELD_W'(DESC_DEPTH));
   assign drop = new_frame && !admit;
 
   // packing
@@ -289,6 +300,24 @@ module af_rx_copy
     new_count = 2'(line_valid[0]) + 2'(line_valid[1]);
   end
 
+  // Room for next cycle's frame, exact but registered. Next cycle's free lines are this cycle's
+  // less the lines written plus the line read, and a flush of the old frame takes one more, so we
+  // compare the free lines against every offset now and pick one by this cycle's counts.
+  assign need_next  = BEATS_W'((cfg.max_frame + LEN_W'(BEAT_BYTES - 1)) >> BYTE_IDX_W);
+  assign free_lines = BUF_LINES_PTR - (wptr - rptr);
+
+  always_comb begin
+    for (int unsigned step = 0; step < ROOM_STEPS; step++) begin
+      room_ahead[step] = (ROOM_W'(free_lines) + ROOM_W'(1'b1))
+                      >= (ROOM_W'(need_next) + ROOM_W'(step));
+    end
+    room_plain = room_ahead[ROOM_STEPS-2:0];
+    room_flush = room_ahead[ROOM_STEPS-1:1];
+    room_step = new_count - 2'(issue) + 2'd1;
+    room_next[0] = room_plain[room_step];
+    room_next[1] = room_flush[room_step];
+  end
+
   // frame ends go to the verdict wait queue
   always_comb begin
     end_push = 1'b0;
@@ -319,9 +348,11 @@ module af_rx_copy
       frame_cut   <= 1'b0;
       first_frame <= 1'b1;
       need_lines  <= NEED_RESET;
+      room_q      <= ROOM_RESET;
       wptr        <= '0;
     end else begin
-      need_lines <= BEATS_W'((cfg.max_frame + LEN_W'(BEAT_BYTES - 1)) >> BYTE_IDX_W);
+      need_lines <= need_next;
+      room_q     <= room_next;
       wptr       <= wptr + PTR_W'(new_count);
       if (new_frame) begin
         if (admit) begin
@@ -355,32 +386,35 @@ module af_rx_copy
     end
   end
 
-  // write queue: one line a cycle to the buffer, in order
+  // Write queue: one line a cycle to the buffer, in order. The buffer is written from the queue
+  // registers only, which keeps the packing logic off the macro's data pins.
   always_comb begin
-    cand = '0;
-    for (int unsigned index = 0; index <= WQ_DEPTH; index++) begin
-      if (index < 32'(wq_count)) begin
-        cand[index] = wq[index];
-      end else if (index - 32'(wq_count) < 2) begin
-        cand[index] = new_line[index-32'(wq_count)];
+    wq_pop = wq_count != '0;
+    wq_kept = wq_count - WQ_COUNT_W'(wq_pop);
+    wq_count_next = (WQ_COUNT_W + 1)'(wq_kept) + (WQ_COUNT_W + 1)'(new_count);
+    wq_shift[WQ_DEPTH-1:0] = wq;
+    wq_shift[WQ_DEPTH] = '0;
+    for (int unsigned index = 0; index < WQ_DEPTH; index++) begin
+      if (index < 32'(wq_kept)) begin
+        wq_next[index] = wq_shift[index+1];
+      end else if (index - 32'(wq_kept) < 2) begin
+        wq_next[index] = new_line[index-32'(wq_kept)];
+      end else begin
+        wq_next[index] = '0;
       end
     end
-    cand_count = 3'(wq_count) + 3'(new_count);
-    ram_we     = cand_count != '0;
-    ram_line   = cand[0];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wq_count <= '0;
     end else begin
-      wq_count <= ram_we ? 2'(cand_count - 1'b1) : '0;
+      wq_count <= WQ_COUNT_W'(wq_count_next);
     end
   end
 
   always_ff @(posedge clk) begin
-    wq[0] <= cand[1];
-    wq[1] <= cand[2];
+    wq <= wq_next;
   end
 
   af_ram_1r1w #(
@@ -388,9 +422,9 @@ module af_rx_copy
       .WIDTH(LINE_W)
   ) u_buffer (
       .clk  (clk),
-      .we   (ram_we),
-      .waddr(ram_line.addr),
-      .wdata(ram_line.data),
+      .we   (wq_pop),
+      .waddr(wq[0].addr),
+      .wdata(wq[0].data),
       .re   (issue),
       .raddr(rptr[ADDR_W-1:0]),
       .rdata(ram_rdata)
@@ -543,8 +577,19 @@ module af_rx_copy
 
   // queues and buffer
   a_write_queue :
-  assert property (@(posedge clk) disable iff (!rst_n) cand_count <= 3'(WQ_DEPTH + 1))
+  assert property (@(posedge clk) disable iff (!rst_n) wq_count_next <= (WQ_COUNT_W + 1)'(WQ_DEPTH))
   else $error("af_rx_copy: more lines than the write queue holds");
+
+  // admission by the exact room rule
+  logic [PTR_W-1:0] chk_free;
+
+  assign chk_free = BUF_LINES_PTR - (wptr + PTR_W'(old_flush) - rptr);
+
+  a_admit_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      new_frame |-> admit == ((32'(chk_free) >= 32'(need_lines))
+                              && (frames_held < HELD_W'(DESC_DEPTH))))
+  else $error("af_rx_copy: admission disagrees with the room for a frame of MAX_FRAME bytes");
 
   a_ended_room :
   assert property (@(posedge clk) disable iff (!rst_n) end_push |-> !end_full)

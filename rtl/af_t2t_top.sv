@@ -317,6 +317,7 @@ module af_t2t_top
   af_txblk_t commit_blk;
   logic commit_blk_take;
   logic fast_start;
+  logic frame_open;
 
   af_tx_framer u_tx_framer (
       .clk             (clk),
@@ -332,6 +333,7 @@ module af_t2t_top
       .order_start     (order_start),
       .order_start_fire(order_start_fire),
       .fast_start      (fast_start),
+      .frame_open      (frame_open),
       .ip_id           (ip_id),
       .ip_id_inc       (ip_id_inc),
       .tmpl_seq        (tmpl_seq),
@@ -370,6 +372,7 @@ module af_t2t_top
       .stamp     (stamp),
       .fire      (fire),
       .fast_start(fast_start),
+      .frame_open(frame_open),
       .blk       (commit_blk),
       .blk_take  (commit_blk_take),
       .tx_ready  (tx_ready),

@@ -34,6 +34,7 @@ module af_tx_framer
     output logic                           order_start,
     output logic                           order_start_fire,
     output logic                           fast_start,
+    output logic                           frame_open,
     input  logic      [        15:0]       ip_id,
     output logic                           ip_id_inc,
     input  logic      [NUM_TMPL-1:0][31:0] tmpl_seq,
@@ -252,6 +253,7 @@ module af_tx_framer
   logic [LEN_W-1:0] host_padded_len;
 
   assign idle = (state_q == ST_IDLE);
+  assign frame_open = !idle;
   assign pre_line_ready = (pre_phase_q == PRE_DECIDE) && line_valid && line_head.pre;
 
   // A fast start needs an empty stream, which covers the previous frame's idle gap, and the

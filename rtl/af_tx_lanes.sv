@@ -21,6 +21,7 @@ module af_tx_lanes
     input  logic    [STAMP_W-1:0]              stamp,
     input  fire_t                              fire,
     input  logic                               fast_start,
+    input  logic                               frame_open,
     input  txblk_t                             blk,
     output logic                               blk_take,
     input  logic    [  LANES-1:0]              tx_ready,
@@ -52,6 +53,24 @@ module af_tx_lanes
 
   assign unused_inputs = ^{cfg, fire, blk};
 
+  // Mode held by the output stage. MODE can be written as soon as ENABLE is low, while a frame is
+  // still being built or sent, so we take a new mode only with no frame open in the framer, none
+  // under way here and the stream empty. A frame that starts in the same cycle was started under
+  // the new mode, which is then a single-lane one.
+  af_mode_e mode_q;
+  logic mode_quiet;
+  logic in_frame_q;
+
+  assign mode_quiet = !frame_open && !in_frame_q && !blk.valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_q <= MODE_10G;
+    end else if (mode_quiet) begin
+      mode_q <= cfg.mode;
+    end
+  end
+
   // lane 0 pick
   logic single_lane;
   logic fast_pending_q;
@@ -64,7 +83,7 @@ module af_tx_lanes
   logic [SCRAMBLER_W-1:0] scrambler_next;
   logic [PAYLOAD_W-1:0] scrambled;
 
-  assign single_lane = (cfg.mode != MODE_40G);
+  assign single_lane = (mode_q != MODE_40G);
   assign start_wanted = fast_start || fast_pending_q;
   assign send_start = single_lane && tx_ready[0] && start_wanted;
   assign blk_take = single_lane && tx_ready[0] && !start_wanted && blk.valid;
@@ -141,8 +160,6 @@ module af_tx_lanes
   end
 
   // frame under way at the output
-  logic in_frame_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_frame_q <= 1'b0;
@@ -168,6 +185,15 @@ module af_tx_lanes
   assert property (@(posedge clk) disable iff (!rst_n)
     blk_take && !in_frame_q && !blk.start |-> (blk.block == BLOCK_IDLE))
   else $error("af_tx_lanes: frame block outside a frame");
+
+  a_mode_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(mode_q) |-> $past(mode_quiet))
+  else $error("af_tx_lanes: mode changed with a frame open or blocks waiting");
+
+  a_frame_single_lane :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_frame_q || fast_pending_q || blk.valid |-> single_lane)
+  else $error("af_tx_lanes: frame blocks waiting while the lanes are in 40GBASE-R");
 
   a_fast_once :
   assert property (@(posedge clk) disable iff (!rst_n) fast_start |-> !fast_pending_q)
