@@ -266,7 +266,13 @@ passes when *P* < 64 + 4 *T* and *E* <= *N* <= 64 + 4 *T*, because a switch may 
 removing the padding. Every longer frame must match exactly.
 
 Each failing check counts once in its own counter when the frame is known bad for that cause, so
-one frame can move several counters, and ``RX_FAIL`` counts the frame once.
+one frame can move several counters, and ``RX_FAIL`` counts the frame once. The parser reports each
+cause once as it becomes known and again in the frame's final set, and the verdict counts it from
+one of the two, never both.
+
+The live count becomes known one beat after the beat that completes the IP total length, because
+the prediction is registered. After the frame ends the live count reads closed, with the frame ID
+kept.
 
 Verdict timing
 ~~~~~~~~~~~~~~

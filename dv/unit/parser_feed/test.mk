@@ -1,0 +1,32 @@
+# Frame parser and feed framer unit tests
+PF_DIR := dv/unit/parser_feed
+PF_BUILD = $(BUILD)/parser
+PF_SOURCES := rtl/af_pkg.sv rtl/af_feed_walk.sv rtl/af_frame_parser.sv rtl/af_feed_framer.sv \
+  $(PF_DIR)/af_pf_model_pkg.sv $(PF_DIR)/tb_parser_feed.sv
+PF_SEED ?= 1
+
+.PHONY: test-parser-directed test-parser-random-1 test-parser-random-2 test-parser-random-3 \
+  test-parser-random-40g
+
+$(PF_BUILD)/tb.f: $(PF_SOURCES)
+	mkdir -p $(PF_BUILD)
+	printf '%s\n' $(abspath $(PF_SOURCES)) > $@
+
+# $(call pf_run,NAME,SEED,DUT_MODULE,PLUSARGS)
+pf_run = cd $(PF_BUILD) && $(call sim_run,tb_parser_feed,tb.f,$(2),$(3),$(4)) > $(1).log 2>&1; \
+  status=$$?; tail -4 $(1).log; grep -q 'tb_parser_feed: PASS' $(1).log && [ $$status -eq 0 ]
+
+test-parser-directed: $(PF_BUILD)/tb.f
+	$(call pf_run,directed,$(PF_SEED),af_frame_parser,$(call sim_plusarg,test=directed))
+
+test-parser-random-1: $(PF_BUILD)/tb.f
+	$(call pf_run,random-1,$(PF_SEED),af_frame_parser,$(call sim_plusarg,test=random) $(call sim_plusarg,variant=1) $(call sim_plusarg,frames=400))
+
+test-parser-random-2: $(PF_BUILD)/tb.f
+	$(call pf_run,random-2,$(shell expr $(PF_SEED) + 1),af_feed_framer,$(call sim_plusarg,test=random) $(call sim_plusarg,variant=2) $(call sim_plusarg,frames=400))
+
+test-parser-random-3: $(PF_BUILD)/tb.f
+	$(call pf_run,random-3,$(shell expr $(PF_SEED) + 2),af_frame_parser,$(call sim_plusarg,test=random) $(call sim_plusarg,variant=0) $(call sim_plusarg,frames=400))
+
+test-parser-random-40g: $(PF_BUILD)/tb.f
+	$(call pf_run,random-40g,$(shell expr $(PF_SEED) + 3),af_feed_framer,$(call sim_plusarg,test=random) $(call sim_plusarg,variant=3) $(call sim_plusarg,frames=300) $(call sim_define,PF_BEAT16))

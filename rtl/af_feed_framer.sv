@@ -1,0 +1,370 @@
+// Feed framer: packet header, sequence tracking, message template match and field extraction
+//
+// The walk gives each message's start, length and type in the beat that holds its type byte.
+// We match the type there and register the field positions, so the fields are gathered from the
+// previous beat, the current beat and the bytes held so far, and the lookup leaves in the beat
+// that holds the last field byte. A feed frame's header is kept per frame ID until its verdict,
+// and only a pass moves the channel's expected sequence number.
+module af_feed_framer
+  import af_pkg::*;
+#(
+    parameter type cfg_t = af_pkg::af_dp_cfg_t,
+    parameter type walk_t = af_pkg::af_walk_t,
+    parameter type vbc_t = af_pkg::af_vbc_t,
+    parameter type lookup_t = af_pkg::af_lookup_t
+) (
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  cfg_t                                cfg,
+    input  logic                                cnt_clear,
+    input  walk_t                               walk,
+    input  vbc_t                                vbc,
+    output lookup_t                             lookup,
+    output logic       [NUM_CHANNELS-1:0][31:0] seq_expected,
+    output logic       [NUM_CHANNELS-1:0]       seq_valid,
+    output af_events_t                          events
+);
+
+  localparam int unsigned IDX_W = $clog2(BEAT_BYTES);
+  localparam int unsigned SLOTS_W = BEAT_BYTES / 8;
+  localparam int unsigned CHAN_W = $clog2(NUM_CHANNELS);
+  localparam int unsigned FEED_HDR = 8;
+  localparam int unsigned INSTR_BYTES = 4;
+  localparam int unsigned PRICE_BYTES = 8;
+  localparam int unsigned QTY_BYTES = 4;
+  localparam int unsigned OFF_W = 9;
+
+  typedef logic [LEN_W-1:0] len_t;
+
+  function automatic logic byte_here(input len_t position, input len_t offset,
+                                     input logic [BEAT_BYTES-1:0] keep_bits);
+    len_t rel;
+    rel = position - offset;
+    return (rel < len_t'(BEAT_BYTES)) && keep_bits[rel[IDX_W-1:0]];
+  endfunction
+
+  function automatic logic [7:0] byte_at(input len_t position, input len_t offset,
+                                         input logic [BEAT_BYTES-1:0][7:0] data);
+    logic [IDX_W-1:0] index;
+    index = IDX_W'(position - offset);
+    return data[index];
+  endfunction
+
+  // packet header
+  logic [FEED_HDR-1:0][7:0] hdr_q;
+  logic hdr_flagged_q;
+  logic chan_known_q;
+  logic [FEED_HDR-1:0][7:0] hdr;
+  logic chan_known;
+  logic hdr_ok;
+  logic hdr_bad;
+  logic hdr_done;
+
+  always_comb begin
+    for (int c = 0; c < int'(FEED_HDR); c++) begin
+      hdr[c] = byte_here(len_t'(c), walk.offset, walk.keep) ?
+          byte_at(len_t'(c), walk.offset, walk.data) : hdr_q[c];
+    end
+    chan_known = byte_here('0, walk.offset, walk.keep) || (chan_known_q && !walk.sof);
+    hdr_ok = walk.valid && walk.feed && (walk.pay_len >= len_t'(FEED_HDR)) && chan_known
+           && (hdr[0] < 8'(NUM_CHANNELS));
+    hdr_bad = walk.valid && walk.feed && !(hdr_flagged_q && !walk.sof)
+            && ((walk.pay_len < len_t'(FEED_HDR)) || (chan_known && (hdr[0] >= 8'(NUM_CHANNELS))));
+    hdr_done = hdr_ok && byte_here(len_t'(FEED_HDR - 1), walk.offset, walk.keep);
+  end
+
+  // message template match
+  logic new_pend;
+  len_t new_instr;
+  len_t new_price;
+  len_t new_qty;
+  len_t new_last;
+  logic overrun;
+
+  always_comb begin
+    new_pend  = 1'b0;
+    new_instr = '0;
+    new_price = '0;
+    new_qty   = '0;
+    new_last  = '0;
+    overrun   = 1'b0;
+    for (int slot = 0; slot < int'(SLOTS_W); slot++) begin
+      logic hit;
+      logic [7:0] instr_off;
+      logic [7:0] price_off;
+      logic [7:0] qty_off;
+      logic [OFF_W-1:0] fields_end;
+      hit = 1'b0;
+      instr_off = '0;
+      price_off = '0;
+      qty_off = '0;
+      for (int m = int'(NUM_MSG_TMPL) - 1; m >= 0; m--) begin
+        if (cfg.msg_en[m] && (cfg.msg_type[m] == walk.msg_type[slot])) begin
+          hit = 1'b1;
+          instr_off = cfg.msg_instr_off[m];
+          price_off = cfg.msg_price_off[m];
+          qty_off = cfg.msg_qty_off[m];
+        end
+      end
+      fields_end = OFF_W'(instr_off) + OFF_W'(INSTR_BYTES);
+      if (OFF_W'(price_off) + OFF_W'(PRICE_BYTES) > fields_end) begin
+        fields_end = OFF_W'(price_off) + OFF_W'(PRICE_BYTES);
+      end
+      if (OFF_W'(qty_off) + OFF_W'(QTY_BYTES) > fields_end) begin
+        fields_end = OFF_W'(qty_off) + OFF_W'(QTY_BYTES);
+      end
+      if (hdr_ok && walk.msg_valid[slot] && hit) begin
+        if (len_t'(fields_end) > walk.msg_len[slot]) begin
+          overrun = 1'b1;
+        end else begin
+          new_pend  = 1'b1;
+          new_instr = walk.msg_start[slot] + len_t'(instr_off);
+          new_price = walk.msg_start[slot] + len_t'(price_off);
+          new_qty   = walk.msg_start[slot] + len_t'(qty_off);
+          new_last  = walk.msg_start[slot] + len_t'(fields_end) - 1'b1;
+        end
+      end
+    end
+  end
+
+  // field gather
+  logic pend_q;
+  len_t instr_pos_q;
+  len_t price_pos_q;
+  len_t qty_pos_q;
+  len_t last_pos_q;
+  logic prev_valid_q;
+  logic [BEAT_BYTES-1:0][7:0] prev_data_q;
+  logic [BEAT_BYTES-1:0] prev_keep_q;
+  len_t prev_offset_q;
+  logic [INSTR_BYTES-1:0][7:0] instr_q;
+  logic [PRICE_BYTES-1:0][7:0] price_q;
+  logic [QTY_BYTES-1:0][7:0] qty_q;
+  logic [INSTR_BYTES-1:0][7:0] instr;
+  logic [PRICE_BYTES-1:0][7:0] price;
+  logic [QTY_BYTES-1:0][7:0] qty;
+
+  function automatic logic [7:0] gather(
+      input len_t position, input logic [7:0] held, input len_t offset,
+      input logic [BEAT_BYTES-1:0][7:0] data, input logic [BEAT_BYTES-1:0] keep,
+      input logic prev_valid, input logic [BEAT_BYTES-1:0][7:0] prev_data,
+      input logic [BEAT_BYTES-1:0] prev_keep, input len_t prev_offset);
+    if (byte_here(position, offset, keep)) begin
+      return byte_at(position, offset, data);
+    end else if (prev_valid && byte_here(position, prev_offset, prev_keep)) begin
+      return byte_at(position, prev_offset, prev_data);
+    end
+    return held;
+  endfunction
+
+  always_comb begin
+    for (int j = 0; j < int'(INSTR_BYTES); j++) begin
+      instr[j] = gather(
+        instr_pos_q + len_t'(j),
+        instr_q[j],
+        walk.offset,
+        walk.data,
+        walk.keep,
+        prev_valid_q,
+        prev_data_q,
+        prev_keep_q,
+        prev_offset_q
+      );
+    end
+    for (int j = 0; j < int'(PRICE_BYTES); j++) begin
+      price[j] = gather(
+        price_pos_q + len_t'(j),
+        price_q[j],
+        walk.offset,
+        walk.data,
+        walk.keep,
+        prev_valid_q,
+        prev_data_q,
+        prev_keep_q,
+        prev_offset_q
+      );
+    end
+    for (int j = 0; j < int'(QTY_BYTES); j++) begin
+      qty[j] = gather(
+        qty_pos_q + len_t'(j),
+        qty_q[j],
+        walk.offset,
+        walk.data,
+        walk.keep,
+        prev_valid_q,
+        prev_data_q,
+        prev_keep_q,
+        prev_offset_q
+      );
+    end
+  end
+
+  // lookup
+  logic fire_lookup;
+  logic [31:0] instr_word;
+
+  always_comb begin
+    fire_lookup = pend_q && !walk.sof && hdr_ok && byte_here(last_pos_q, walk.offset, walk.keep);
+    instr_word = 32'(instr);
+    lookup = '0;
+    lookup.valid = fire_lookup;
+    lookup.fid = walk.fid;
+    lookup.set = instr_word[9:0] ^ instr_word[19:10] ^ instr_word[29:20]
+               ^ {8'd0, instr_word[31:30]};
+    lookup.instr = instr_word;
+    lookup.price = signed'(64'(price));
+    lookup.qty = 32'(qty);
+    lookup.stamp = walk.stamp;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hdr_q <= '0;
+      hdr_flagged_q <= 1'b0;
+      chan_known_q <= 1'b0;
+      pend_q <= 1'b0;
+      instr_pos_q <= '0;
+      price_pos_q <= '0;
+      qty_pos_q <= '0;
+      last_pos_q <= '0;
+      prev_valid_q <= 1'b0;
+      prev_data_q <= '0;
+      prev_keep_q <= '0;
+      prev_offset_q <= '0;
+      instr_q <= '0;
+      price_q <= '0;
+      qty_q <= '0;
+    end else if (walk.valid) begin
+      hdr_q <= hdr;
+      hdr_flagged_q <= (hdr_flagged_q && !walk.sof) || hdr_bad;
+      chan_known_q <= chan_known;
+      prev_valid_q <= 1'b1;
+      prev_data_q <= walk.data;
+      prev_keep_q <= walk.keep;
+      prev_offset_q <= walk.offset;
+      instr_q <= instr;
+      price_q <= price;
+      qty_q <= qty;
+      if (new_pend) begin
+        pend_q <= 1'b1;
+        instr_pos_q <= new_instr;
+        price_pos_q <= new_price;
+        qty_pos_q <= new_qty;
+        last_pos_q <= new_last;
+      end else if (fire_lookup || walk.sof) begin
+        pend_q <= 1'b0;
+      end
+    end
+  end
+
+  // sequence state
+  logic [NUM_FIDS-1:0] held_valid_q;
+  logic [NUM_FIDS-1:0][CHAN_W-1:0] held_chan_q;
+  logic [NUM_FIDS-1:0][31:0] held_seq_q;
+  logic [NUM_FIDS-1:0][15:0] held_count_q;
+  logic [NUM_CHANNELS-1:0][31:0] expected_q;
+  logic [NUM_CHANNELS-1:0] known_q;
+
+  logic commit;
+  logic [CHAN_W-1:0] commit_chan;
+  logic [31:0] commit_seq;
+  logic [31:0] commit_next;
+  logic [31:0] commit_expected;
+  logic [31:0] seq_diff;
+  logic [31:0] next_diff;
+  logic seq_gap;
+  logic seq_dup;
+  logic seq_advance;
+
+  always_comb begin
+    commit = vbc.valid && vbc.pass && held_valid_q[vbc.fid] && !cnt_clear;
+    commit_chan = held_chan_q[vbc.fid];
+    commit_seq = held_seq_q[vbc.fid];
+    commit_next = commit_seq + 32'(held_count_q[vbc.fid]);
+    commit_expected = expected_q[commit_chan];
+    seq_diff = commit_seq - commit_expected;
+    next_diff = commit_next - commit_expected;
+    seq_gap = commit && known_q[commit_chan] && !seq_diff[31] && (seq_diff != '0);
+    seq_dup = commit && known_q[commit_chan] && seq_diff[31];
+    seq_advance = !known_q[commit_chan] || (!next_diff[31] && (next_diff != '0));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_valid_q <= '0;
+      held_chan_q  <= '0;
+      held_seq_q   <= '0;
+      held_count_q <= '0;
+    end else begin
+      if (commit) begin
+        held_valid_q[vbc.fid] <= 1'b0;
+      end
+      if (walk.valid && walk.sof) begin
+        held_valid_q[walk.fid] <= 1'b0;
+      end else if (hdr_done) begin
+        held_valid_q[walk.fid] <= 1'b1;
+        held_chan_q[walk.fid]  <= CHAN_W'(hdr[0]);
+        held_seq_q[walk.fid]   <= {hdr[7], hdr[6], hdr[5], hdr[4]};
+        held_count_q[walk.fid] <= {hdr[3], hdr[2]};
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected_q <= '0;
+      known_q <= '0;
+    end else if (cnt_clear) begin
+      expected_q <= '0;
+      known_q <= '0;
+    end else if (commit) begin
+      known_q[commit_chan] <= 1'b1;
+      if (seq_advance) begin
+        expected_q[commit_chan] <= commit_next;
+      end
+    end
+  end
+
+  assign seq_expected = expected_q;
+  assign seq_valid = known_q;
+
+  // counter events
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      events <= '0;
+    end else begin
+      events <= '0;
+      events[CNT_FEED_HEADER] <= hdr_bad;
+      events[CNT_FEED_SHORT] <= hdr_ok && walk.msg_short;
+      events[CNT_FEED_TRUNC] <= hdr_ok && walk.msg_trunc;
+      events[CNT_FEED_OVERRUN] <= overrun;
+      events[CNT_MSG_MATCH] <= fire_lookup;
+      events[CNT_SEQ_GAP] <= seq_gap;
+      events[CNT_SEQ_DUP] <= seq_dup;
+    end
+  end
+
+  // checks
+  property p_lookup_in_beat;
+    @(posedge clk) disable iff (!rst_n) lookup.valid |-> walk.valid && walk.feed;
+  endproperty
+  a_lookup_in_beat :
+  assert property (p_lookup_in_beat)
+  else $error("lookup without a feed beat");
+
+  // a second message matched before the first has its lookup would need two lookups later
+  property p_one_lookup;
+    @(posedge clk) disable iff (!rst_n) (walk.valid && pend_q && new_pend) |-> fire_lookup;
+  endproperty
+  a_one_lookup :
+  assert property (p_one_lookup)
+  else $error("message matched while an earlier one still waits for its lookup");
+
+  property p_messages_in_beat;
+    @(posedge clk) disable iff (!rst_n) (walk.msg_valid != '0) |-> walk.valid;
+  endproperty
+  a_messages_in_beat :
+  assert property (p_messages_in_beat)
+  else $error("walk message outside a beat");
+
+endmodule
