@@ -36,21 +36,23 @@ FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test"]
 
 def candidate_lines(path):
     keep = []
-    in_assert = False
+    in_check = False
     with open(path) as source:
         for number, text in enumerate(source, start=1):
             stripped = text.strip()
             if stripped.startswith("//") or not stripped:
                 continue
-            # assertions and their helpers are checks, not logic under test
-            if re.search(r"\bassert\b|\bassume\b|\bcover\b|\$error|\$fatal|property\b", stripped):
+            # assertions and their helper logic are checks, not logic under test
+            if in_check or re.search(r"\bassert\b|\bassume\b|\bcover\b|\bproperty\b|\$error"
+                                     r"|\$fatal|\bchk_|\|->|\|=>", stripped):
+                in_check = not stripped.endswith(";")
                 continue
             if stripped.startswith(("import", "parameter", "localparam", "module", "typedef")):
                 continue
             for klass, ops in (("control", CONTROL_OPS), ("data", DATA_OPS)):
                 for old, new in ops:
-                    if old in text:
-                        keep.append((number, klass, old, new, text.rstrip("\n")))
+                    if old in stripped:
+                        keep.append((number, klass, old, new, stripped))
                         break
                 else:
                     continue
@@ -99,8 +101,8 @@ def main():
             continue
         wanted[klass] -= 1
         rows.append({"id": str(next_id), "unit": args.unit, "file": path, "line": str(number),
-                     "class": klass, "old": text.strip(),
-                     "new": text.strip().replace(old, new, 1), "test": args.test})
+                     "class": klass, "old": text,
+                     "new": text.replace(old, new, 1), "test": args.test})
         next_id += 1
     if any(wanted.values()):
         print("not enough candidate lines for", args.unit, wanted, file=sys.stderr)
