@@ -22,11 +22,12 @@ A reset clears all state and all configuration. While the block is in reset:
 * ``rx_slip`` is low on every lane.
 * every TX lane still answers each ``tx_ready`` one cycle later with ``tx_valid`` high, carrying
   the error block (control block type 0x1E, eight /E/ characters) unscrambled, so that an order cut
-  by the reset is seen as errored at the far end.
+  by the reset is seen as errored at the far end. A request made in the last cycle of reset is
+  answered with the error block in the first cycle after it.
 
 In the first cycle after reset every register holds its reset value, the datapath is disabled,
-the TX lanes answer with idle blocks, and every AXI channel can complete a transfer presented in
-that cycle. A master may assert ``valid`` during reset and hold it; the transfer completes after
+the TX lanes answer requests made from that cycle on with idle blocks, and every AXI channel can
+complete a transfer presented in that cycle. A master may assert ``valid`` during reset and hold it; the transfer completes after
 reset like any other.
 
 Ports
@@ -187,7 +188,9 @@ single beat with ``tlast`` and ``tuser[0]`` high. ``STATUS.HOST_TX_SYNC`` shows 
 ``tlast`` has been seen.
 
 Host frames are sent only while ``CTRL.ENABLE`` is high, never between two blocks of an order, and
-only while no order is queued. A host frame already started is finished before any order starts.
+only while no order is queued. The choice is made when a frame's start block is chosen: a host
+frame starts only if no order is queued and no trigger is between the table's compare stage and
+the queue at that moment. A host frame already started is finished before any order starts.
 
 Datapath behaviour seen at the ports
 ------------------------------------
@@ -283,12 +286,13 @@ General registers
      - ``MAX_FRAME``
      - RW
      - [11:0] maximum received frame length in bytes, destination address through FCS. Reset
-       1522. A write above 2,048 stores 2,048 and a write below 64 stores 64.
+       1522. The written value, after strobes and taken as a whole 32-bit number, saturates: a
+       write above 2,048 (0x10000 included) stores 2,048 and a write below 64 stores 64.
    * - 0x0028
      - ``HOST_TX_CAP``
      - RW
-     - [11:0] longest host frame, without FCS, that is sent. Reset 1514. A write above 2,048
-       stores 2,048.
+     - [11:0] longest host frame, without FCS, that is sent. Reset 1514. A written value above
+       2,048, taken as a whole like ``MAX_FRAME``, stores 2,048.
    * - 0x002C
      - ``IP_ID``
      - RO

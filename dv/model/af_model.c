@@ -2036,10 +2036,11 @@ void afm_reg_write(unsigned addr, unsigned data, unsigned strb)
   } else if (addr >= AF_MARGIN_10G && addr <= AF_MARGIN_40G) {
     m.margin[(addr - AF_MARGIN_10G) / 4] = merge(m.margin[(addr - AF_MARGIN_10G) / 4], data, strb, 0xFFFu);
   } else if (addr == AF_MAX_FRAME) {
-    field = merge(m.max_frame, data, strb, 0xFFFu);
+    /* the written value saturates as a whole, so 0x10000 stores the limit */
+    field = merge(m.max_frame, data, strb, 0xFFFFFFFFu);
     m.max_frame = field > AF_LENGTH_LIMIT ? AF_LENGTH_LIMIT : field < AF_MAX_FRAME_MIN ? AF_MAX_FRAME_MIN : field;
   } else if (addr == AF_HOST_TX_CAP) {
-    field = merge(m.host_tx_cap, data, strb, 0xFFFu);
+    field = merge(m.host_tx_cap, data, strb, 0xFFFFFFFFu);
     m.host_tx_cap = field > AF_LENGTH_LIMIT ? AF_LENGTH_LIMIT : field;
   } else if (addr == AF_AM_INTERVAL || addr == AF_AM_BIP_POS || (addr >= AF_AM_MARKER(0) && addr <= AF_AM_MARKER(3))) {
     if (enabled())

@@ -1,0 +1,5 @@
+-f rtl/af_t2t_top.f
++incdir+dv/tb
+dv/tb/af_tb_pkg.sv
+dv/tb/af_tb_rx_lane.sv
+dv/tb/af_tb_top.sv

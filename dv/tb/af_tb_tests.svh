@@ -1,0 +1,1356 @@
+// Test sequences, included in the testbench top
+
+// order-like frame with its checksums computed here, for the self-test
+function automatic void make_order_like(ref byte unsigned frame[$], input int length, input int trigger_id,
+                                        input int unsigned instr, input int ip_id, input bit bad_checksum);
+  int unsigned sum;
+  int udp_length = length - ORDER_UDP_OFF;
+  build_order_template(frame, length, 0, 0);
+  put_le(frame, ORDER_PRICE_OFF, trigger_id, 8);
+  put_le(frame, ORDER_QTY_OFF, 10, 4);
+  put_le(frame, ORDER_INSTR_OFF, instr, 4);
+  put_be16(frame, ORDER_IP_OFF + 4, ip_id);
+  put_be16(frame, ORDER_IP_OFF + 10, 0);
+  sum = ones_sum(frame, ORDER_IP_OFF, 20);
+  put_be16(frame, ORDER_IP_OFF + 10, ~sum & 16'hFFFF);
+  sum = ones_sum(frame, 26, 8);
+  sum = ones_sum(frame, ORDER_UDP_OFF, udp_length, sum + 17 + udp_length);
+  sum = ~sum & 16'hFFFF;
+  put_be16(frame, ORDER_UDP_OFF + 6, ((sum == 0) ? 16'hFFFF : sum) ^ (bad_checksum ? 16'h0010 : 16'h0000));
+  append_fcs(frame);
+endfunction
+
+// Lane model against the loopback stand-in: encoder, scrambler, slips and the TX decoder
+task automatic test_selftest();
+  byte unsigned frame[$];
+  int sent_orders = 0;
+  int sent_host = 0;
+  int frame_id;
+  int no_ids[$];
+  int no_ends[$];
+  int bad_checksum;
+
+  if (!$value$plusargs("BADCSUM=%d", bad_checksum)) bad_checksum = 0;
+  tx_accept_lane4 = 1;
+  reset_block(5, 0);
+  repeat (6000) @(posedge clk);
+  if (u_lane0.bit_offset != 0) fail($sformatf("lane 0 locked at bit %0d of the block", u_lane0.bit_offset));
+  for (int i = 0; i < 48; i++) begin
+    frame_id = new_frame(0);
+    if (i % 3 == 0) begin
+      int trigger_id = new_trigger(frame_id, 32'h100 + i);
+      make_order_like(frame, 60 + 5 * i, trigger_id, 32'h100 + i, sent_orders, bad_checksum != 0);
+      sent_orders++;
+    end else begin
+      make_host_frame(frame, 60 + 7 * i);
+      append_fcs(frame);
+      sent_host++;
+    end
+    u_lane0.send_frame(frame, frame_id, 12 + (i % 5), no_ids, no_ends);
+  end
+  wait_lane_idle();
+  repeat (500) @(posedge clk);
+  if (orders_good != sent_orders) fail($sformatf("%0d order-like frames looped back, %0d sent", orders_good, sent_orders));
+  if (host_frames_seen != sent_host) fail($sformatf("%0d host-like frames looped back, %0d sent", host_frames_seen, sent_host));
+  if (rx_slip_count == 0) fail("lane 0 found lock without a slip");
+  foreach (frames[f]) if (frames[f].noise_hit) fail($sformatf("frame %0d marked as hit by noise on a clean lane", f));
+  tb_pcap_close();
+  $display("tb: selftest: %0d order-like and %0d host-like frames looped back, %0d slips, %0d errors", orders_good,
+           host_frames_seen, rx_slip_count, error_count);
+  if (error_count != 0) $fatal(1, "tb: selftest failed");
+  $display("tb: PASS");
+  $finish;
+endtask
+
+// One triggering message gives one good order
+task automatic test_smoke();
+  feed_frame frame;
+  int frame_id;
+
+  bring_up(64);
+  arm(32'h0000_1234);
+  frame = new_feed(0);
+  frame.add_filler(24);
+  frame.add_trigger(32'h1234, 0, 50);
+  frame_id = send_feed(frame);
+  count_feed(frame);
+  drain();
+  if (orders_good != 1 || orders_killed != 0) begin
+    fail($sformatf("smoke: %0d good and %0d killed orders, expected one good", orders_good, orders_killed));
+  end
+  foreach (latencies[i]) begin
+    $display("tb: smoke latency %0d cycles", latencies[i]);
+    if (latencies[i] > 16) fail($sformatf("latency %0d cycles over 16", latencies[i]));
+  end
+  if (latencies.size() != 1) fail("no latency measured for the smoke order");
+  finish_test();
+endtask
+
+
+//----------------------------------------------------------------------------------------------
+// helpers
+//----------------------------------------------------------------------------------------------
+
+// 0 no order, 1 good order, 2 killed order
+function automatic int outcome(int id);
+  if (!triggers.exists(id) || triggers[id].orders == 0) return 0;
+  return triggers[id].killed ? 2 : 1;
+endfunction
+
+function automatic void expect_outcome(int id, int allowed_mask, string label);
+  int seen = outcome(id);
+  string names[3] = '{"no order", "a good order", "a killed order"};
+  if (((allowed_mask >> seen) & 1) == 0) fail($sformatf("%s: trigger %0d gave %s", label, id, names[seen]));
+  else $display("tb: %s: %s", label, names[seen]);
+endfunction
+
+localparam int NONE = 1;
+localparam int GOOD = 2;
+localparam int KILLED = 4;
+
+// one frame with a trigger after the given filler, and more filler after it
+function automatic int trigger_frame(input int unsigned instr, input int head_bytes, input int tail_bytes,
+                                     output int frame_id, input int channel = 0);
+  feed_frame frame = new_feed(channel);
+  int id;
+  if (head_bytes > 0) frame.add_filler(head_bytes);
+  frame.add_trigger(instr, 0, 50);
+  if (tail_bytes > 0) frame.add_filler(tail_bytes);
+  frame_id = send_feed(frame);
+  count_feed(frame);
+  id = next_trigger - 1;
+  return id;
+endfunction
+
+task automatic await_order(input int id, input int limit = 3000);
+  for (int i = 0; i < limit && triggers[id].orders == 0; i++) @(posedge clk);
+endtask
+
+task automatic settle(input int cycles = 300);
+  wait_lane_idle();
+  repeat (cycles) @(posedge clk);
+endtask
+
+task automatic counter_delta_start();
+  read_counters();
+  for (int i = 0; i < 64; i++) counter_base[i] = counter_value[i];
+endtask
+
+function automatic int unsigned counter_delta(int index);
+  return counter_value[index] - counter_base[index];
+endfunction
+
+//----------------------------------------------------------------------------------------------
+// orders sent and killed for every cause
+//----------------------------------------------------------------------------------------------
+
+task automatic test_kill();
+  feed_frame frame;
+  int frame_id;
+  int id;
+  int ids[$];
+  int unsigned instr = 32'h2000;
+  byte unsigned host[$];
+
+  bring_up(128);
+
+  // FCS
+  arm(instr);
+  frame = new_feed(0);
+  frame.add_filler(16);
+  frame.add_trigger(instr, 0, 50);
+  frame.bad_fcs = 1;
+  void'(send_feed(frame));
+  id = next_trigger - 1;
+  settle();
+  expect_outcome(id, KILLED | NONE, "bad FCS");
+  instr++;
+
+  // PCS poison in the last block, after the order has started
+  arm(instr);
+  frame = new_feed(0);
+  frame.add_filler(16);
+  frame.add_trigger(instr, 0, 50);
+  frame.add_filler(60);
+  frame.build();
+  u_lane0.fault_byte = frame.bytes.size() - 2;
+  u_lane0.fault_kind = 5;
+  void'(send_feed(frame, 1));
+  id = next_trigger - 1;
+  settle();
+  expect_outcome(id, KILLED, "PCS poison after start");
+  instr++;
+
+  // PCS poison behind a deferred order
+  arm(instr);
+  frame = new_feed(0);
+  frame.add_trigger(instr, 0, 50);
+  frame.add_filler(300);
+  frame.build();
+  u_lane0.fault_byte = 90;
+  u_lane0.fault_kind = 5;
+  void'(send_feed(frame, 1));
+  id = next_trigger - 1;
+  settle();
+  expect_outcome(id, NONE, "PCS poison, deferred order cancelled");
+  instr++;
+
+  // lock loss mid-frame, then relock
+  arm(instr);
+  frame = new_feed(0);
+  frame.add_trigger(instr, 0, 50);
+  frame.add_filler(400);
+  frame.build();
+  u_lane0.fault_byte = 120;
+  u_lane0.fault_kind = 6;
+  u_lane0.burst_length = 24;
+  void'(send_feed(frame, 1));
+  id = next_trigger - 1;
+  settle();
+  wait_lock();
+  expect_outcome(id, NONE | KILLED, "lock loss mid-frame");
+  read_counters();
+  if (counter_value[13] == 0) fail("header burst did not lose lock");
+  instr++;
+  arm(instr);
+  id = trigger_frame(instr, 24, 0, frame_id);
+  settle();
+  expect_outcome(id, GOOD, "trigger after relock");
+  instr++;
+
+  // length longer and shorter than the IP header says
+  arm(instr);
+  frame = new_feed(0);
+  frame.add_filler(16);
+  frame.add_trigger(instr, 0, 50);
+  frame.extra_tail = 8;
+  void'(send_feed(frame, 1));
+  id = next_trigger - 1;
+  settle();
+  expect_outcome(id, KILLED | NONE, "frame longer than its IP length");
+  instr++;
+  arm(instr);
+  frame = new_feed(0);
+  frame.add_filler(16);
+  frame.add_trigger(instr, 0, 50);
+  frame.add_filler(16);
+  frame.ip_length_delta = 8;
+  void'(send_feed(frame, 1));
+  id = next_trigger - 1;
+  settle();
+  expect_outcome(id, KILLED | NONE, "frame shorter than its IP length");
+  instr++;
+
+  // giant
+  reg_write(addr(R_MAX_FRAME), 200);
+  arm(instr);
+  frame = new_feed(0);
+  frame.add_filler(40);
+  frame.add_trigger(instr, 0, 50);
+  frame.add_filler(200);
+  void'(send_feed(frame, 1));
+  id = next_trigger - 1;
+  settle();
+  expect_outcome(id, KILLED | NONE, "giant");
+  reg_write(addr(R_MAX_FRAME), tb_reg_const(5));
+  instr++;
+
+  // bad IP header checksum and a runt, where no order may start
+  arm(instr);
+  frame = new_feed(0);
+  frame.add_filler(16);
+  frame.add_trigger(instr, 0, 50);
+  frame.bad_ip_checksum = 1;
+  void'(send_feed(frame, 1));
+  id = next_trigger - 1;
+  settle();
+  expect_outcome(id, NONE, "bad IP header checksum");
+  frame = new_feed(0);
+  frame.add_trigger(instr, 0, 50);
+  frame.cut_last_message = 12;
+  frame.pad_to = 56;
+  void'(send_feed(frame, 1));
+  id = next_trigger - 1;
+  settle();
+  expect_outcome(id, NONE, "runt");
+  instr++;
+
+  // deferred order on a frame with a bad FCS starts before the FCS and is killed
+  arm(instr);
+  frame = new_feed(0);
+  frame.add_trigger(instr, 0, 50);
+  frame.add_filler(300);
+  frame.bad_fcs = 1;
+  void'(send_feed(frame));
+  id = next_trigger - 1;
+  settle();
+  expect_outcome(id, KILLED, "deferred order on a bad FCS");
+  instr++;
+
+  // cancel: ENABLE cleared while an order waits
+  arm(instr);
+  frame = new_feed(0);
+  frame.add_trigger(instr, 0, 50);
+  frame.add_filler(600);
+  frame_id = send_feed(frame, 1);
+  id = next_trigger - 1;
+  while (triggers[id].done_cycle < 0) @(posedge clk);
+  repeat (20) @(posedge clk);
+  reg_write(addr(R_CTRL), (mode << 1) | CTRL_HOST_TX_EN);
+  settle();
+  expect_outcome(id, NONE, "order cancelled by clearing ENABLE");
+  enable();
+  instr++;
+
+  // deferred start on a good frame
+  arm(instr);
+  id = trigger_frame(instr, 0, 500, frame_id);
+  settle();
+  expect_outcome(id, GOOD, "deferred start");
+  if (triggers[id].done_cycle >= 0 && triggers[id].start_cycle - triggers[id].done_cycle <= 16) begin
+    fail("deferred order started at once");
+  end
+  instr++;
+
+  // queue full: ten deferred triggers in one frame, eight fit
+  frame = new_feed(0);
+  for (int i = 0; i < 10; i++) begin
+    arm(instr + i);
+    frame.add_trigger(instr + i, 0, 50);
+  end
+  frame.add_filler(900);
+  void'(send_feed(frame));
+  ids.delete();
+  for (int i = 0; i < 10; i++) ids.push_back(next_trigger - 10 + i);
+  settle(1500);
+  for (int i = 0; i < 10; i++) expect_outcome(ids[i], (i < 8) ? GOOD : NONE, $sformatf("queue full, trigger %0d", i));
+  instr += 10;
+
+  // two orders from one frame
+  arm(instr);
+  arm(instr + 1);
+  frame = new_feed(0);
+  frame.add_filler(16);
+  frame.add_trigger(instr, 0, 50);
+  frame.add_trigger(instr + 1, 0, 50);
+  void'(send_feed(frame));
+  settle();
+  expect_outcome(next_trigger - 2, GOOD, "first of two orders");
+  expect_outcome(next_trigger - 1, GOOD, "second of two orders");
+  instr += 2;
+
+  // an order behind a host frame
+  arm(instr);
+  make_host_frame(host, 1400);
+  fork
+    host_send(host);
+  join_none
+  while (!tx_in_frame) @(posedge clk);
+  id = trigger_frame(instr, 16, 0, frame_id);
+  settle(800);
+  expect_outcome(id, GOOD, "order behind a host frame");
+  if (host_frames_seen != 1) fail($sformatf("%0d host frames sent, expected 1", host_frames_seen));
+
+  finish_test();
+endtask
+
+//----------------------------------------------------------------------------------------------
+// latency at every TX request phase
+//----------------------------------------------------------------------------------------------
+
+task automatic test_latency();
+  int frame_id;
+  int id;
+  int count = 96;
+  longint minimum = 1 << 30;
+  longint maximum = 0;
+  longint last = 0;
+  longint latency;
+  int unsigned data;
+  int period = (mode == 1) ? 128 : 64;
+  int histogram[32];
+  bit [7:0] phases;
+  string line = "";
+
+  bring_up(60);
+  for (int i = 0; i < count; i++) arm(32'h3000 + i);
+  for (int i = 0; i < count; i++) begin
+    id = trigger_frame(32'h3000 + i, 8 * $urandom_range(4, 0), 0, frame_id);
+    wait_lane_idle();
+    await_order(id);
+    settle(40 + $urandom_range(period - 1, 0));
+    tx_credit = real'($urandom_range(999, 0)) / 1000.0;
+    if (outcome(id) != 1) begin
+      fail($sformatf("latency trigger %0d gave no good order", id));
+      continue;
+    end
+    latency = triggers[id].start_cycle - triggers[id].done_cycle;
+    if (latency >= 0 && latency < 32) histogram[latency]++;
+
+    // TX request phase: cycles from the completing block to the next request
+    foreach (tx_request_cycles[r]) begin
+      if (tx_request_cycles[r] >= triggers[id].done_cycle) begin
+        if (tx_request_cycles[r] - triggers[id].done_cycle < 8) phases[tx_request_cycles[r] - triggers[id].done_cycle] = 1;
+        break;
+      end
+    end
+    if (latency < minimum) minimum = latency;
+    if (latency > maximum) maximum = latency;
+    last = latency;
+    if (latency > 16) fail($sformatf("latency %0d cycles over the target of 16", latency));
+  end
+  $display("tb: latency %s over %0d orders at random TX request phases: min %0d, max %0d cycles (target 16)",
+           mode ? "25G" : "10G", count, minimum, maximum);
+  foreach (histogram[i]) if (histogram[i] != 0) line = {line, $sformatf(" %0d:%0d", i, histogram[i])};
+  $display("tb: latency histogram (cycles:orders)%s, TX request phases seen %b", line, phases);
+  if (phases != ((mode == 1) ? 8'b011 : 8'b111)) fail("latency not measured at every TX request phase");
+  reg_read(addr(R_LAT_LAST), data);
+  if (data != last) fail($sformatf("LAT_LAST %0d, measured %0d", data, last));
+  reg_read(addr(R_LAT_MIN), data);
+  if (data != minimum) fail($sformatf("LAT_MIN %0d, measured %0d", data, minimum));
+  reg_read(addr(R_LAT_MAX), data);
+  if (data != maximum) fail($sformatf("LAT_MAX %0d, measured %0d", data, maximum));
+  reg_read(addr(R_LAT_COUNT), data);
+  if (data != count) fail($sformatf("LAT_COUNT %0d, orders %0d", data, count));
+  finish_test();
+endtask
+
+//----------------------------------------------------------------------------------------------
+// pre-FCS sweep at 10G with the smallest and largest templates
+//----------------------------------------------------------------------------------------------
+
+task automatic test_prefcs();
+  int frame_id;
+  int id;
+  int fields_end;
+  int message_start;
+  int head_bytes;
+  int tail_bytes;
+  int worst = 1 << 30;
+  int misses = 0;
+  int unsigned instr = 32'h4000;
+  feed_frame frame;
+
+  bring_up(60);
+  load_template(1, 256);
+  for (int template_index = 0; template_index < 2; template_index++) begin
+    for (int distance = 64; distance <= 1426; distance = (distance + 42 > 1426 && distance != 1426) ? 1426 : distance + 42) begin
+      // frame of 1,500 bytes whose trigger fields end this many bytes before the FCS
+      fields_end = 1496 - distance;
+      message_start = fields_end - MSG_TRIGGER_LEN;
+      head_bytes = message_start - 50;
+      if (head_bytes > 0 && head_bytes < 8) continue;
+      tail_bytes = 1496 - fields_end;
+      arm(instr, template_index);
+      frame = new_feed(0);
+      if (head_bytes > 0) frame.add_filler(head_bytes);
+      frame.add_trigger(instr, 0, 50);
+      frame.add_filler(tail_bytes);
+      frame_id = send_feed(frame);
+      count_feed(frame);
+      id = next_trigger - 1;
+      if (frame.bytes.size() != 1500) fail($sformatf("sweep frame of %0d bytes", frame.bytes.size()));
+      settle(200);
+      if (outcome(id) != 1) begin
+        fail($sformatf("pre-FCS sweep, template %0d, %0d bytes before the FCS: no good order", template_index,
+                       distance));
+      end else begin
+        int lead = frames[frame_id].fcs_cycle - triggers[id].start_cycle;
+        if (lead < worst) worst = lead;
+        if (lead <= 0) begin
+          misses++;
+          fail($sformatf("pre-FCS sweep, template %0d, trigger %0d bytes before the FCS: start %0d cycles after the FCS block",
+                         template_index, distance, -lead));
+        end
+      end
+      instr++;
+    end
+  end
+  $display("tb: pre-FCS sweep 10G: %0d positions, %0d late, smallest lead %0d cycles", instr - 32'h4000, misses, worst);
+  finish_test();
+endtask
+
+//----------------------------------------------------------------------------------------------
+// back-to-back minimum frames
+//----------------------------------------------------------------------------------------------
+
+task automatic test_b2b();
+  feed_frame frame;
+  int frames_sent = 0;
+  int matched = 0;
+
+  bring_up(60);
+  u_lane1.start(lane_rate, 5);
+  u_lane2.start(lane_rate * 0.5, 0);
+  u_lane3.start(1.0, 33);
+  table_command(32'h5000, OP_WRITE_ARM, 0, 10, 0);
+  counter_delta_start();
+  // 400 frames at a 12-byte gap, then 200 with a start in the block after each terminate
+  for (int i = 0; i < 600; i++) begin
+    frame = new_feed(1);
+    if (i % 4 == 3) begin
+      frame.add_trigger(32'h5000, 0, 50);
+      matched++;
+    end else begin
+      frame.add_filler(10);
+    end
+    void'(send_feed(frame, 0, (i < 400) ? 12 : 1));
+    count_feed(frame);
+    if (i % 4 != 3 && frame.bytes.size() != 64) fail($sformatf("b2b frame of %0d bytes", frame.bytes.size()));
+    frames_sent++;
+  end
+  settle(500);
+  read_counters();
+  $display("tb: back-to-back %s: %0d frames, RX_PASS %0d, FEED_FRAMES %0d, MSG_MATCH %0d, LOOKUPS %0d, SEQ_GAP %0d",
+           mode ? "25G" : "10G", frames_sent, counter_delta(1), counter_delta(42), counter_delta(30), counter_delta(43),
+           counter_delta(28));
+  if (counter_delta(1) != frames_sent) fail("RX_PASS misses frames");
+  if (counter_delta(42) != frames_sent) fail("FEED_FRAMES misses frames");
+  if (counter_delta(30) != matched || counter_delta(43) != matched) fail("messages missed");
+  if (counter_delta(28) != 0 || counter_delta(29) != 0) fail("sequence errors at minimum gap");
+  if (orders_good + orders_killed != 0) fail("orders from triggers that cannot fire");
+  finish_test();
+endtask
+
+//----------------------------------------------------------------------------------------------
+// noise on headers and payload
+//----------------------------------------------------------------------------------------------
+
+task automatic test_noise();
+  real rate;
+  int frame_count;
+  int unsigned pool[$];
+  int unsigned rearm_instr[$];
+  longint rearm_cycle[$];
+  feed_frame frame;
+  int hit = 0;
+  int triggered = 0;
+  bit traffic_done = 0;
+  int frame_id;
+  int margin;
+
+  if (!$value$plusargs("ERROR_RATE=%f", rate)) rate = 1.0e-4;
+  if (!$value$plusargs("FRAMES=%d", frame_count)) frame_count = 1500;
+  bring_up(60);
+  load_template(1, 128);
+  for (int i = 0; i < 48; i++) begin
+    arm(32'h6000 + i, i % 2);
+    pool.push_back(32'h6000 + i);
+  end
+  u_lane0.allow_lane4 = 0;
+  u_lane0.ppm = 100.0;
+  u_lane0.gap_chance = 0.01;
+  tx_rate = lane_rate * (1.0 - 100.0e-6);
+  u_lane0.header_error_rate = rate;
+  u_lane0.payload_error_rate = rate;
+
+  // A zero margin starts orders early, so good ones may be killed but bad ones must never escape.
+  if ($value$plusargs("MARGIN=%d", margin)) begin
+    reg_write(addr((mode == 1) ? R_MARGIN_25G : R_MARGIN_10G), margin);
+    allow_good_kill = 1;
+  end
+
+  fork
+    begin
+      for (int n = 0; n < frame_count; n++) begin
+        int triggers_here = $urandom_range(2, 1);
+        while (u_lane0.char_value.size() > 400) @(posedge clk);
+        frame = new_feed(2);
+        frame.add_filler(8 + $urandom_range(60, 0));
+        for (int t = 0; t < triggers_here && pool.size() > 8; t++) begin
+          int unsigned instr = pool.pop_front();
+          frame.add_trigger(instr, 0, 50);
+          rearm_instr.push_back(instr);
+          rearm_cycle.push_back(cycle + 600);
+          triggered++;
+          if ($urandom_range(1, 0)) frame.add_filler(8 + $urandom_range(40, 0));
+        end
+        if ($urandom_range(3, 0) == 0) frame.add_filler(8 + $urandom_range(300, 0));
+        frame_id = send_feed(frame);
+        count_feed(frame);
+      end
+      traffic_done = 1;
+    end
+    begin
+      while (!traffic_done || rearm_instr.size() != 0) begin
+        if (rearm_instr.size() != 0 && rearm_cycle[0] <= cycle) begin
+          table_command(rearm_instr[0], OP_ARM);
+          pool.push_back(rearm_instr.pop_front());
+          void'(rearm_cycle.pop_front());
+        end else begin
+          @(posedge clk);
+        end
+      end
+    end
+  join
+  settle(1000);
+  u_lane0.header_error_rate = 0.0;
+  u_lane0.payload_error_rate = 0.0;
+  foreach (frames[f]) if (frames[f].noise_hit) hit++;
+  $display("tb: noise %s at %g per block: %0d frames, %0d hit, %0d triggers, %0d header and %0d payload errors, %0d good and %0d killed orders",
+           mode ? "25G" : "10G", rate, frame_count, hit, triggered, u_lane0.header_errors, u_lane0.payload_errors,
+           orders_good, orders_killed);
+  $display("tb: noise: %0d killed orders carried fields changed by noise", noise_orders);
+  finish_test();
+endtask
+
+//----------------------------------------------------------------------------------------------
+// corner cases
+//----------------------------------------------------------------------------------------------
+
+task automatic test_corner();
+  feed_frame frame;
+  int frame_id;
+  int id;
+  int unsigned instr = 32'h7000;
+  int unsigned data;
+  int killed_before;
+  int length;
+
+  bring_up(60);
+
+  // trigger fields at every alignment against the blocks
+  for (int shift = 0; shift < 16; shift++) begin
+    arm(instr);
+    frame = new_feed(0);
+    if (shift > 0) frame.add_filler(8 + shift);
+    frame.add_trigger(instr, 0, 50);
+    void'(send_feed(frame, 0, 12 + shift % 5));
+    count_feed(frame);
+    id = next_trigger - 1;
+    settle(100);
+    expect_outcome(id, GOOD, $sformatf("trigger shifted by %0d bytes", shift));
+    instr++;
+  end
+
+  // every terminate, with the trigger around R = F - M
+  killed_before = orders_killed;
+  for (int residue = 0; residue < 8; residue++) begin
+    for (int r = 28; r <= 44; r++) begin
+      // frame length 130 + residue with FCS, fields ending r bytes before its end
+      length = 130 + residue;
+      arm(instr);
+      frame = new_feed(0);
+      frame.add_filler(length - r - 50 - MSG_TRIGGER_LEN);
+      frame.add_trigger(instr, 0, 50);
+      frame.add_filler(r - 4);
+      void'(send_feed(frame, 0, 12 + (r % 4)));
+      count_feed(frame);
+      if (frame.bytes.size() != length) fail($sformatf("terminate sweep frame of %0d bytes", frame.bytes.size()));
+      id = next_trigger - 1;
+      settle(60);
+      if (outcome(id) != 1) fail($sformatf("terminate sweep: %0d bytes, R %0d: outcome %0d", length, r, outcome(id)));
+      instr++;
+    end
+  end
+  for (int k = 0; k < 8; k++) begin
+    if (u_lane0.terminates_sent[k] == 0) fail($sformatf("terminate sweep sent no T%0d", k));
+  end
+  if (orders_killed != killed_before) fail("good orders killed in the terminate sweep");
+
+  // last message cut by the IP length
+  arm(instr);
+  frame = new_feed(0);
+  frame.add_filler(16);
+  frame.add_trigger(instr, 0, 50, 28);
+  frame.cut_last_message = 6;
+  void'(send_feed(frame));
+  count_feed(frame);
+  id = next_trigger - 1;
+  settle();
+  expect_outcome(id, NONE, "last message cut by the IP length");
+  instr++;
+
+  // sequence wrap, gap and duplicate on channel 5
+  begin
+    int unsigned numbers[4] = '{32'hFFFF_FFF0, 32'h0000_0000, 32'h0000_0010, 32'h0000_0004};
+    int counts[4] = '{16, 2, 2, 1};
+    counter_delta_start();
+    foreach (numbers[i]) begin
+      frame = new_feed(5);
+      frame.seq_number = numbers[i];
+      for (int m = 0; m < counts[i]; m++) frame.add_filler(10);
+      void'(send_feed(frame));
+      settle(50);
+    end
+    read_counters();
+    if (counter_delta(28) != 1 || counter_delta(29) != 1) begin
+      fail($sformatf("sequence: SEQ_GAP %0d and SEQ_DUP %0d, expected one each", counter_delta(28), counter_delta(29)));
+    end
+    reg_expect(addr(R_SEQ_EXPECTED, 5), 32'h12, "SEQ_EXPECTED[5]");
+    reg_read(addr(R_SEQ_VALID, 0), data);
+    if (!data[5]) fail("SEQ_VALID misses channel 5");
+  end
+
+  // corrupted terminate followed by idles, then a good frame
+  arm(instr);
+  frame = new_feed(0);
+  frame.add_filler(16);
+  frame.add_trigger(instr, 0, 50);
+  frame.build();
+  u_lane0.fault_byte = 0;
+  u_lane0.fault_kind = 7;
+  void'(send_feed(frame, 1));
+  id = next_trigger - 1;
+  settle();
+  expect_outcome(id, KILLED | NONE, "corrupted terminate");
+  instr++;
+  arm(instr);
+  id = trigger_frame(instr, 16, 0, frame_id);
+  settle();
+  expect_outcome(id, GOOD, "frame after a corrupted terminate");
+  instr++;
+
+  // an ordered set between frames changes nothing, one inside a frame closes it
+  wait_lane_idle();
+  u_lane0.send_raw(local_fault_block());
+  arm(instr);
+  id = trigger_frame(instr, 16, 0, frame_id);
+  settle();
+  expect_outcome(id, GOOD, "frame after an ordered set");
+  instr++;
+  arm(instr);
+  frame = new_feed(0);
+  frame.add_trigger(instr, 0, 50);
+  frame.add_filler(300);
+  void'(send_feed(frame, 1));
+  id = next_trigger - 1;
+  while (triggers[id].done_cycle < 0) @(posedge clk);
+  repeat (10) @(posedge clk);
+  u_lane0.send_raw(local_fault_block());
+  settle();
+  expect_outcome(id, NONE | KILLED, "frame closed by an ordered set");
+  instr++;
+  arm(instr);
+  id = trigger_frame(instr, 16, 0, frame_id);
+  settle();
+  expect_outcome(id, GOOD, "frame after one closed by an ordered set");
+  instr++;
+
+  // VLAN-tagged short frame padded before tagging
+  counter_delta_start();
+  frame = new_feed(6);
+  frame.vlan_tags = 1;
+  frame.pad_to = 64;
+  void'(send_feed(frame));
+  if (frame.bytes.size() != 68) fail($sformatf("tagged short frame of %0d bytes", frame.bytes.size()));
+  settle();
+  read_counters();
+  if (counter_delta(1) != 1 || counter_delta(2) != 0) fail("tagged short frame of 68 bytes does not pass");
+
+  // a second enabled template of the same type, laid out otherwise, is not used
+  reg_write(addr(R_MT_OFFSETS, 5), 30 | (40 << 8) | (5 << 16));
+  reg_write(addr(R_MT_TYPE, 5), 32'h8000_0000 | MSG_TYPE_TRADE);
+  arm(instr);
+  id = trigger_frame(instr, 16, 0, frame_id);
+  settle();
+  expect_outcome(id, GOOD, "trigger with two templates of its type enabled");
+  reg_write(addr(R_MT_TYPE, 5), 0);
+  instr++;
+
+  // WRITE_KEEP racing a fire
+  for (int offset = 0; offset < 8; offset++) begin
+    table_command(instr, OP_WRITE_ARM);
+    frame = new_feed(0);
+    frame.add_filler(16);
+    frame.add_trigger(instr, 0, 50);
+    frame.add_filler(16);
+    frame.add_trigger(instr, 0, 50);
+    void'(send_feed(frame));
+    count_feed(frame);
+    id = next_trigger - 2;
+    reg_write(addr(R_TT_DATA, 0), 32'hFFFF_FFF0 - offset);
+    reg_write(addr(R_TT_DATA, 1), 32'h7FFF_FFFF);
+    reg_write(addr(R_TT_DATA, 2), instr);
+    reg_write(addr(R_TT_DATA, 3), 10 | (1 << 31));
+    while (triggers[id].done_cycle < 0) @(posedge clk);
+    repeat (offset) @(posedge clk);
+    reg_write(addr(R_TT_CMD), tb_tt_set(instr) | (OP_WRITE_KEEP << 16));
+    wait_status_clear(STATUS_TT_BUSY, "TT_BUSY");
+    settle();
+    if (triggers[id].orders + triggers[id+1].orders != 1) begin
+      fail($sformatf("WRITE_KEEP race at offset %0d: %0d orders", offset, triggers[id].orders + triggers[id+1].orders));
+    end
+  end
+  table_command(instr, OP_READ);
+  reg_expect(addr(R_TT_RARM), 0, "TT_RARM after WRITE_KEEP races");
+
+  finish_test();
+endtask
+
+//----------------------------------------------------------------------------------------------
+// loss of signal with a deferred order
+//----------------------------------------------------------------------------------------------
+
+task automatic test_los();
+  feed_frame frame;
+  int frame_id;
+  int id;
+  byte unsigned host[$];
+  int host_before;
+
+  bring_up(60);
+  arm(32'h7800);
+  frame = new_feed(0);
+  frame.add_trigger(32'h7800, 0, 50);
+  frame.add_filler(600);
+  frame_id = send_feed(frame, 1);
+  id = next_trigger - 1;
+  while (triggers[id].done_cycle < 0) @(posedge clk);
+  repeat (30) @(posedge clk);
+  u_lane0.signal_lost = 1;
+  repeat (300) @(posedge clk);
+  expect_outcome(id, NONE | KILLED, "order waiting on a frame cut by loss of signal");
+
+  // the transmit side is not held
+  host_before = host_frames_seen;
+  make_host_frame(host, 200);
+  host_send(host);
+  repeat (400) @(posedge clk);
+  if (host_frames_seen != host_before + 1) fail("host frame not sent after loss of signal");
+
+  read_counters();
+  if (counter_value[17] != 1) fail($sformatf("RX_TIMEOUT %0d after one loss of signal", counter_value[17]));
+  u_lane0.signal_lost = 0;
+  settle();
+  wait_lock();
+  arm(32'h7801);
+  id = trigger_frame(32'h7801, 16, 0, frame_id);
+  settle();
+  expect_outcome(id, GOOD, "trigger after the signal returns");
+  finish_test();
+endtask
+
+//----------------------------------------------------------------------------------------------
+// host TX priority and cap, RX copy under backpressure
+//----------------------------------------------------------------------------------------------
+
+task automatic test_host();
+  byte unsigned host[$];
+  int frame_id;
+  int id;
+  int sent = 0;
+  int expected_sent = 0;
+  int unsigned instr = 32'h8000;
+  bit host_done = 0;
+
+  bring_up(64);
+  reg_write(addr(R_HOST_TX_CAP), 1000);
+  for (int i = 0; i < 24; i++) arm(instr + i);
+  host_gap_chance = 0.3;
+  copy_stall = 0.5;
+`ifndef AF_TB_NO_MODEL
+  afm_copy_backpressure(1);
+`endif
+
+  fork
+    begin
+      for (int i = 0; i < 40; i++) begin
+        int length = (i % 7 == 0) ? 1001 + $urandom_range(400, 0) : 1 + $urandom_range(999, 0);
+        bit abort = (i % 9 == 4);
+        if (i == 5) length = 1000;
+        make_host_frame(host, (length < 18) ? 18 : length);
+        host_send(host, abort);
+        if (!abort && host.size() <= 1000) expected_sent++;
+      end
+      host_done = 1;
+    end
+    begin
+      for (int i = 0; i < 24; i++) begin
+        id = trigger_frame(instr + i, 8 * $urandom_range(6, 0), 0, frame_id);
+        repeat ($urandom_range(600, 100)) @(posedge clk);
+      end
+    end
+  join
+  settle(3000);
+  for (int i = 0; i < 24; i++) expect_outcome(next_trigger - 24 + i, GOOD, "order among host frames");
+  if (host_frames_seen != expected_sent) begin
+    fail($sformatf("%0d host frames sent, %0d expected under the cap", host_frames_seen, expected_sent));
+  end
+
+  // host TX disabled drops frames, and setting it mid-frame drops that frame too
+  host_gap_chance = 0.0;
+  begin
+    int seen_before = host_frames_seen;
+    reg_write(addr(R_CTRL), (mode << 1) | CTRL_ENABLE);
+    make_host_frame(host, 300);
+    host_send(host);
+    make_host_frame(host, 400);
+    host_send(host, 0, 10);
+    reg_write(addr(R_CTRL), (mode << 1) | CTRL_ENABLE | CTRL_HOST_TX_EN);
+    host_send_tail(host, 10);
+    make_host_frame(host, 100);
+    host_send(host);
+    settle(1000);
+    if (host_frames_seen != seen_before + 1) begin
+      fail($sformatf("%0d host frames sent around HOST_TX_EN, expected 1", host_frames_seen - seen_before));
+    end
+
+    // a beat whose tkeep has a hole aborts its frame
+    make_host_frame(host, 40);
+    host_bad_keep = 1;
+    host_send(host);
+    host_bad_keep = 0;
+    settle(400);
+    if (host_frames_seen != seen_before + 1) fail("host frame with a broken tkeep was sent");
+  end
+
+  // hold the copy stream so that the buffer fills and frames are dropped
+  copy_hold = 1;
+  for (int i = 0; i < 30; i++) begin
+    feed_frame frame = new_feed(3);
+    frame.add_filler(200);
+    void'(send_feed(frame));
+    count_feed(frame);
+  end
+  settle(200);
+  copy_hold = 0;
+  copy_stall = 0.0;
+  settle(2000);
+  read_counters();
+  if (counter_value[41] == 0) fail("no copy dropped under full backpressure");
+  finish_test();
+endtask
+
+//----------------------------------------------------------------------------------------------
+// reset in mid-traffic, and host TX across a reset
+//----------------------------------------------------------------------------------------------
+
+task automatic test_reset();
+  byte unsigned host[$];
+  byte unsigned head[$];
+  int frame_id;
+  int id;
+  int host_before;
+  int unsigned instr = 32'h9000;
+
+  bring_up(64);
+  for (int i = 0; i < 8; i++) arm(instr + i);
+  make_host_frame(head, 600);
+  fork
+    begin
+      for (int i = 0; i < 8; i++) begin
+        id = trigger_frame(instr + i, 8 * $urandom_range(40, 0), 8 * $urandom_range(20, 0), frame_id);
+        repeat ($urandom_range(120, 20)) @(posedge clk);
+      end
+    end
+    host_send(head, 0, 20);
+  join_any
+  repeat ($urandom_range(200, 50)) @(posedge clk);
+
+  // reset in the middle of it all; the head of the host frame stays outstanding
+  allow_good_kill = 1;
+  disable fork;
+  instr += 8;
+  bring_up_no_sync();
+  allow_good_kill = 0;
+
+  // the tail of the cut frame is dropped, then frames flow again
+  host_before = host_frames_seen;
+  host_send_tail(head, 20);
+  repeat (600) @(posedge clk);
+  if (host_frames_seen != host_before) fail("tail of a host frame cut by reset was sent");
+  make_host_frame(host, 300);
+  host_send(host);
+  repeat (600) @(posedge clk);
+  if (host_frames_seen != host_before + 1) fail("host frame after reset not sent");
+  settle();
+  for (int i = 0; i < 4; i++) begin
+    arm(instr + i);
+    id = trigger_frame(instr + i, 16, 0, frame_id);
+    settle();
+    expect_outcome(id, GOOD, "trigger after reset");
+  end
+  instr += 4;
+
+  // again, with the copy stream held and orders waiting
+  copy_hold = 1;
+`ifndef AF_TB_NO_MODEL
+  afm_copy_backpressure(1);
+`endif
+  for (int i = 0; i < 4; i++) begin
+    arm(instr + i);
+    id = trigger_frame(instr + i, 0, 400, frame_id);
+  end
+  repeat ($urandom_range(300, 100)) @(posedge clk);
+  allow_good_kill = 1;
+  bring_up(64);
+  allow_good_kill = 0;
+  copy_hold = 0;
+  instr += 4;
+  for (int i = 0; i < 4; i++) begin
+    arm(instr + i);
+    id = trigger_frame(instr + i, 16, 0, frame_id);
+    settle();
+    expect_outcome(id, GOOD, "trigger after the second reset");
+  end
+  finish_test();
+endtask
+
+task automatic bring_up_no_sync();
+  reset_block(5, 1);
+  u_lane0.char_value.delete();
+  u_lane0.char_ctrl.delete();
+  u_lane0.char_frame.delete();
+  u_lane0.char_event.delete();
+  u_lane0.char_event_id.delete();
+  reg_expect(addr(R_ID), tb_reg_const(0), "ID");
+  config_feed();
+  load_template(0, 64);
+  reg_write(addr(R_CTRL), (mode << 1));
+  wait_lock();
+  enable();
+endtask
+
+//----------------------------------------------------------------------------------------------
+// hitless table updates under traffic
+//----------------------------------------------------------------------------------------------
+
+task automatic test_hitless();
+  int frame_id;
+  int id;
+  int unsigned fire_instr[$];
+  int unsigned neighbour;
+  bit traffic_done = 0;
+  int unsigned data;
+
+  bring_up(60);
+  for (int i = 0; i < 32; i++) begin
+    fire_instr.push_back(32'hA000 + 7 * i);
+    arm(32'hA000 + 7 * i);
+    // a neighbour in the same set, another way
+    neighbour = (32'hA000 + 7 * i) ^ 32'h401;
+    table_command(neighbour, OP_WRITE_DISARM, 0, 10, 64'h7FFF_FFFF_FFFF_FFFF, 0, 1);
+  end
+
+  fork
+    begin
+      foreach (fire_instr[i]) begin
+        id = trigger_frame(fire_instr[i], 8 * $urandom_range(10, 0), 8 * $urandom_range(10, 0), frame_id);
+        repeat ($urandom_range(80, 10)) @(posedge clk);
+      end
+      traffic_done = 1;
+    end
+    begin
+      while (!traffic_done) begin
+        int i = $urandom_range(31, 0);
+        neighbour = fire_instr[i] ^ 32'h401;
+        case ($urandom_range(3, 0))
+          0: table_command(neighbour, OP_WRITE_KEEP, 0, 10, $urandom, 0, 1);
+          1: table_command(neighbour, OP_DISARM, 0, 10, 0, 0, 1);
+          2: table_command(neighbour, OP_WRITE_DISARM, 1, 20, 64'h7FFF_FFFF_FFFF_FFFF, 0, 1);
+          default: begin
+            table_command(neighbour, OP_READ, 0, 10, 0, 0, 1);
+            reg_expect(addr(R_TT_RARM), 0, "neighbour arm");
+          end
+        endcase
+        if ($urandom_range(3, 0) == 0) begin
+          template_seq[0] = -1;
+          reg_write(addr(R_TD_SEQ, 0), $urandom);
+        end
+      end
+    end
+  join
+  settle(1000);
+  for (int i = 0; i < 32; i++) expect_outcome(next_trigger - 32 + i, GOOD, "trigger under table updates");
+  foreach (fire_instr[i]) begin
+    table_command(fire_instr[i], OP_READ);
+    reg_expect(addr(R_TT_RARM), 0, "arm after its fire");
+  end
+  finish_test();
+endtask
+
+//----------------------------------------------------------------------------------------------
+// register map rules
+//----------------------------------------------------------------------------------------------
+
+task automatic reg_write_resp(input int unsigned address, input int unsigned data, input bit [3:0] strb,
+                              input int expected_resp, input string name);
+  reg_write(address, data, strb);
+  if (bresp_seen != expected_resp) fail($sformatf("%s: write answered %0d, expected %0d", name, bresp_seen, expected_resp));
+endtask
+
+task automatic test_regs();
+  int unsigned data;
+  feed_frame frame;
+  int frame_id;
+  int id;
+
+  bring_up(64);
+
+  // strobes, read-only and unmapped addresses
+  reg_write(addr(R_MARGIN_10G), 32'h0000_0ABC, 4'b0001);
+  reg_expect(addr(R_MARGIN_10G), 32'h0000_00BC, "MARGIN_10G after a byte write");
+  reg_write(addr(R_MARGIN_10G), 32'h0000_0020);
+  reg_write_resp(addr(R_ID), 32'h1234_5678, 4'hF, 0, "write to ID");
+  reg_expect(addr(R_ID), tb_reg_const(0), "ID after a write");
+  reg_write_resp(32'h0038, 32'h1, 4'hF, 2, "write to an unmapped address");
+  reg_read(32'h0038, data);
+  if (rresp_seen != 2 || data != 0) fail($sformatf("unmapped read gives %h with response %0d", data, rresp_seen));
+  reg_read(32'h20B0, data);
+  if (rresp_seen != 0 || data != 0) fail("reserved counter address is not zero with OKAY");
+  reg_read(32'h7FFC, data);
+  if (rresp_seen != 2) fail("read far outside the map answers OKAY");
+
+  // saturating lengths
+  reg_write(addr(R_MAX_FRAME), 3000);
+  reg_expect(addr(R_MAX_FRAME), 2048, "MAX_FRAME after 3000");
+  reg_write(addr(R_MAX_FRAME), 10);
+  reg_expect(addr(R_MAX_FRAME), 64, "MAX_FRAME after 10");
+  reg_write(addr(R_MAX_FRAME), tb_reg_const(5));
+  reg_write(addr(R_HOST_TX_CAP), 3000);
+  reg_expect(addr(R_HOST_TX_CAP), 2048, "HOST_TX_CAP after 3000");
+  reg_write(addr(R_HOST_TX_CAP), tb_reg_const(6));
+
+  // A value with bits set above the 12-bit field: saturated whole, or masked first?
+  if ($test$plusargs("WIDE_WRITES")) begin
+    reg_write(addr(R_HOST_TX_CAP), 5000);
+    reg_expect(addr(R_HOST_TX_CAP), 2048, "HOST_TX_CAP after 5000");
+    reg_write(addr(R_MAX_FRAME), 5000);
+    reg_expect(addr(R_MAX_FRAME), 2048, "MAX_FRAME after 5000");
+    reg_write(addr(R_HOST_TX_CAP), tb_reg_const(6));
+    reg_write(addr(R_MAX_FRAME), tb_reg_const(5));
+  end
+
+  // mode held while enabled, flags cleared by writing ones
+  reg_write(addr(R_CTRL), (((mode + 1) % 3) << 1) | CTRL_ENABLE | CTRL_HOST_TX_EN);
+  reg_read(addr(R_CTRL), data);
+  if (data[2:1] != mode) fail("MODE changed while enabled");
+  reg_read(addr(R_FLAGS), data);
+  if (!data[0]) fail("MODE_IGNORED not set");
+  reg_write(addr(R_FLAGS), 32'h1);
+  reg_expect(addr(R_FLAGS), 0, "FLAGS after clearing MODE_IGNORED");
+
+  // refused configuration
+  reg_write(addr(R_MT_OFFSETS, 1), 32'h0010_0802);
+  reg_expect(addr(R_MT_OFFSETS, 1), 0, "MT_OFFSETS with an offset under 3");
+  reg_write(addr(R_MT_OFFSETS, 1), 32'h0008_0404);
+  reg_expect(addr(R_MT_OFFSETS, 1), 0, "MT_OFFSETS with overlapping fields");
+  reg_write(addr(R_MT_TYPE, 1), 32'h8000_0042);
+  reg_read(addr(R_MT_TYPE, 1), data);
+  if (data[31]) fail("MT_TYPE enabled with offsets that break the rule");
+  reg_write(addr(R_TD_HDR, 0), 32'h0000_2210);
+  reg_expect(addr(R_TD_HDR, 0), ORDER_IP_OFF | (ORDER_UDP_OFF << 8), "TD_HDR of an enabled template");
+  reg_write(addr(R_TD_CTRL, 2), 32'h0010_0000);
+  reg_expect(addr(R_TD_CTRL, 2), 60 << 16, "TD_CTRL with LENGTH 16");
+  reg_write(addr(R_TR_CMD), 32'h100);
+  reg_write(addr(R_TT_CMD), 7 << 16);
+  reg_read(addr(R_FLAGS), data);
+  if ((data & 32'h1E) != 32'h1E) fail($sformatf("FLAGS %h after refused writes", data));
+  reg_write(addr(R_FLAGS), 32'h3F);
+  reg_expect(addr(R_FLAGS), 0, "FLAGS after clearing all");
+
+  // a template stays busy while an order of it waits, even once disabled
+  load_template(1, 100);
+  arm(32'hB100, 1);
+  begin
+    feed_frame waiting = new_feed(0);
+    waiting.add_trigger(32'hB100, 0, 50);
+    waiting.add_filler(700);
+    void'(send_feed(waiting));
+    count_feed(waiting);
+    id = next_trigger - 1;
+  end
+  while (triggers[id].done_cycle < 0) @(posedge clk);
+  repeat (20) @(posedge clk);
+  reg_write(addr(R_TD_CTRL, 1), 100 << 16);
+  reg_read(addr(R_TD_STATUS, 1), data);
+  if (data[3:0] != 1) fail($sformatf("TD_STATUS[1] IN_USE %0d with one order waiting", data[3:0]));
+  reg_write(addr(R_TD_OFFSETS, 1), 32'h0101_0101);
+  reg_write(addr(R_TD_CTRL, 1), 120 << 16);
+  reg_write(addr(R_TR_DATA, 0), 32'hFFFF_FFFF);
+  reg_write(addr(R_TR_CMD), 2 | (1 << 4) | 32'h100);
+  wait_status_clear(STATUS_TR_BUSY, "TR_BUSY");
+  reg_read(addr(R_FLAGS), data);
+  if ((data & 32'hC) != 32'hC) fail($sformatf("FLAGS %h after writes to a busy template", data));
+  reg_write(addr(R_FLAGS), 32'h3F);
+  settle();
+  expect_outcome(id, GOOD, "order of a template rewritten while it waited");
+  reg_expect(addr(R_TD_STATUS, 1), 0, "TD_STATUS[1] after the order");
+  reg_write(addr(R_TD_OFFSETS, 1), ORDER_PRICE_OFF | (ORDER_QTY_OFF << 8) | (ORDER_INSTR_OFF << 16) | (ORDER_SEQ_OFF << 24));
+  reg_read(addr(R_FLAGS), data);
+  if (data[2]) fail("TD_OFFSETS write refused once the template was idle");
+
+  // an order, then the clear
+  arm(32'hB000);
+  id = trigger_frame(32'hB000, 16, 0, frame_id);
+  settle();
+  expect_outcome(id, GOOD, "order before the counter clear");
+  reg_expect(addr(R_IP_ID), 2, "IP_ID after two orders");
+  reg_expect(addr(R_TD_SEQ, 0), 32'h1000_0001, "TD_SEQ after one order");
+  finish_counters_check();
+  reg_write(addr(R_CMD), 1);
+  orders_good = 0;
+  orders_killed = 0;
+  reg_expect(addr(R_LAT_MIN), 32'hFFFF_FFFF, "LAT_MIN after the clear");
+  reg_expect(addr(R_LAT_COUNT), 0, "LAT_COUNT after the clear");
+  reg_expect(addr(R_COUNTER, 32), 0, "FIRE after the clear");
+  finish_test();
+endtask
+
+//----------------------------------------------------------------------------------------------
+// random traffic of every kind, with the model as the judge of each order
+//----------------------------------------------------------------------------------------------
+
+task automatic test_random();
+  int frame_count;
+  int unsigned pool[$];
+  int unsigned rearm_instr[$];
+  longint rearm_cycle[$];
+  bit traffic_done = 0;
+  int kinds[8];
+  byte unsigned host[$];
+
+  if (!$value$plusargs("FRAMES=%d", frame_count)) frame_count = 3000;
+  bring_up(64);
+  load_template(1, 60);
+  load_template(2, 100, 0);
+  load_template(3, 256);
+
+  // groups 0 to 3 enabled, 4 programmed but disabled
+  for (int g = 1; g < 5; g++) begin
+    reg_write(addr(R_GROUP_ADDR, g), FEED_GROUP + g);
+    reg_write(addr(R_GROUP_PORT, g), ((g < 4) ? 32'h8000_0000 : 0) | (FEED_PORT + g));
+  end
+
+  // message templates 1 and 2 with other layouts
+  reg_write(addr(R_MT_OFFSETS, 1), 12 | (3 << 8) | (16 << 16));
+  reg_write(addr(R_MT_TYPE, 1), 32'h8000_0042);
+  reg_write(addr(R_MT_OFFSETS, 2), 30 | (40 << 8) | (5 << 16));
+  reg_write(addr(R_MT_TYPE, 2), 32'h8000_0043);
+
+  // instruments with every template, sense and quantity
+  for (int i = 0; i < 96; i++) begin
+    int unsigned instr = 32'hC000 + 3 * i;
+    bit sense = ($urandom_range(3, 0) == 0);
+    longint threshold = sense ? 64'h0000_0000_0000_4000 : 64'h7FFF_FFFF_FFFF_FFFF - $urandom;
+    table_command(instr, OP_WRITE_ARM, i % 4, $urandom_range(40, 1), threshold, sense);
+    pool.push_back(instr);
+  end
+  copy_stall = 0.2;
+`ifndef AF_TB_NO_MODEL
+  afm_copy_backpressure(1);
+`endif
+  reg_write(addr(R_MAX_FRAME), 1000);
+
+  fork
+    begin
+      for (int n = 0; n < frame_count; n++) begin
+        feed_frame frame;
+        int kind = $urandom_range(99, 0);
+        int group = $urandom_range(4, 0);
+        int channel = $urandom_range(3, 0);
+        int message_count = $urandom_range(6, 1);
+        bit not_feed = (group == 4);
+        while (u_lane0.char_value.size() > 600) @(posedge clk);
+
+        frame = new_feed(channel);
+        frame.group_addr = FEED_GROUP + group;
+        frame.group_port = FEED_PORT + group;
+        frame.vlan_tags = $urandom_range(2, 0);
+        frame.ip_option_words = ($urandom_range(3, 0) == 0) ? $urandom_range(3, 1) : 0;
+        if ($urandom_range(9, 0) == 0) frame.seq_number += $urandom_range(3, 0) - 1;
+
+        for (int m = 0; m < message_count; m++) begin
+          int choice = $urandom_range(9, 0);
+          if (choice < 5 && pool.size() > 12) begin
+            int unsigned instr = pool.pop_front();
+            int unsigned quantity = $urandom_range(60, 1);
+            case ($urandom_range(2, 0))
+              0: frame.add_trigger_at(8'h41, MSG_INSTR_OFF, MSG_PRICE_OFF, MSG_QTY_OFF, instr, quantity, 20 + $urandom_range(8, 0));
+              1: frame.add_trigger_at(8'h42, 12, 3, 16, instr, quantity, 20 + $urandom_range(12, 0));
+              default: frame.add_trigger_at(8'h43, 30, 40, 5, instr, quantity, 48 + $urandom_range(4, 0));
+            endcase
+            if ($urandom_range(29, 0) == 0) frame.messages[frame.messages.size()-1].length = 12;
+            rearm_instr.push_back(instr);
+            rearm_cycle.push_back(cycle + 3000);
+          end else if (choice < 9) begin
+            frame.add_filler(8 + $urandom_range(80, 0));
+          end else begin
+            frame.add_filler(3 + $urandom_range(4, 0));
+          end
+        end
+
+        // a few frames of other kinds, and faults
+        case (kind)
+          0, 1, 2: frame.bad_fcs = 1;
+          3, 4: frame.bad_ip_checksum = 1;
+          5: frame.udp_length_delta = 2;
+          6: frame.extra_tail = $urandom_range(20, 1);
+          7: frame.ip_length_delta = 4;
+          8, 9: frame.cut_last_message = $urandom_range(6, 1);
+          10, 11: begin
+            frame.more_fragments = 1;
+            not_feed = 1;
+          end
+          12, 13: begin
+            frame.protocol = 6;
+            not_feed = 1;
+          end
+          14: begin
+            frame.version_ihl = 8'h44;
+            not_feed = 1;
+          end
+          15: begin
+            frame.channel = 64 + $urandom_range(100, 0);
+            not_feed = 1;
+          end
+          16: frame.count_override = 0;
+          17: frame.add_filler(1100);
+          default: ;
+        endcase
+        kinds[(kind < 17) ? kind / 3 : 7]++;
+        void'(send_feed(frame, (kind < 10 && kind != 8 && kind != 9) || kind == 17,
+                        ($urandom_range(3, 0) == 0) ? $urandom_range(11, 1) : 12 + $urandom_range(8, 0), not_feed));
+        if (frame.channel < 64 && kind != 15) count_feed(frame);
+      end
+      traffic_done = 1;
+    end
+    begin
+      while (!traffic_done || rearm_instr.size() != 0) begin
+        if (rearm_instr.size() != 0 && rearm_cycle[0] <= cycle) begin
+          table_command(rearm_instr[0], OP_ARM);
+          pool.push_back(rearm_instr.pop_front());
+          void'(rearm_cycle.pop_front());
+        end else begin
+          @(posedge clk);
+        end
+      end
+    end
+    begin
+      while (!traffic_done) begin
+        repeat ($urandom_range(4000, 500)) @(posedge clk);
+        make_host_frame(host, $urandom_range(300, 18));
+        host_send(host, $urandom_range(9, 0) == 0);
+      end
+    end
+  join
+  copy_stall = 0.0;
+  settle(3000);
+  $display("tb: random %s: %0d frames, %0d good and %0d killed orders", mode ? "25G" : "10G", frame_count,
+           orders_good, orders_killed);
+  finish_test();
+endtask
+
+task automatic run_test(input string name);
+  case (name)
+    "selftest": test_selftest();
+    "smoke": test_smoke();
+    "kill": test_kill();
+    "latency": test_latency();
+    "prefcs": test_prefcs();
+    "b2b": test_b2b();
+    "noise": test_noise();
+    "corner": test_corner();
+    "los": test_los();
+    "host": test_host();
+    "reset": test_reset();
+    "hitless": test_hitless();
+    "regs": test_regs();
+    "random": test_random();
+    default: begin
+      fail($sformatf("unknown test %s", name));
+      $fatal(1, "tb: unknown test");
+    end
+  endcase
+endtask

@@ -1,0 +1,984 @@
+`timescale 1ns / 1ps
+
+// Top-level testbench of the port engine
+module af_tb_top;
+  import af_tb_pkg::*;
+
+  // clock, reset and cycle count
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  longint unsigned cycle = 0;
+
+  always #1.25 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ports
+  logic [3:0][65:0] rx_block;
+  logic [3:0] rx_valid;
+  logic [3:0] rx_slip;
+  logic [3:0] tx_ready = '0;
+  logic [3:0][65:0] tx_block;
+  logic [3:0] tx_valid;
+
+  logic [15:0] s_axil_awaddr = '0;
+  logic s_axil_awvalid = 1'b0;
+  logic s_axil_awready;
+  logic [31:0] s_axil_wdata = '0;
+  logic [3:0] s_axil_wstrb = '0;
+  logic s_axil_wvalid = 1'b0;
+  logic s_axil_wready;
+  logic [1:0] s_axil_bresp;
+  logic s_axil_bvalid;
+  logic s_axil_bready = 1'b1;
+  logic [15:0] s_axil_araddr = '0;
+  logic s_axil_arvalid = 1'b0;
+  logic s_axil_arready;
+  logic [31:0] s_axil_rdata;
+  logic [1:0] s_axil_rresp;
+  logic s_axil_rvalid;
+  logic s_axil_rready = 1'b1;
+
+  logic [127:0] m_axis_rx_tdata;
+  logic [15:0] m_axis_rx_tkeep;
+  logic m_axis_rx_tlast;
+  logic [0:0] m_axis_rx_tuser;
+  logic m_axis_rx_tvalid;
+  logic m_axis_rx_tready = 1'b0;
+
+  logic [127:0] s_axis_tx_tdata = '0;
+  logic [15:0] s_axis_tx_tkeep = '0;
+  logic s_axis_tx_tlast = 1'b0;
+  logic [0:0] s_axis_tx_tuser = '0;
+  logic s_axis_tx_tvalid = 1'b0;
+  logic s_axis_tx_tready;
+
+  af_t2t_top dut (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .rx_block        (rx_block),
+    .rx_valid        (rx_valid),
+    .rx_slip         (rx_slip),
+    .tx_ready        (tx_ready),
+    .tx_block        (tx_block),
+    .tx_valid        (tx_valid),
+    .s_axil_awaddr   (s_axil_awaddr),
+    .s_axil_awvalid  (s_axil_awvalid),
+    .s_axil_awready  (s_axil_awready),
+    .s_axil_wdata    (s_axil_wdata),
+    .s_axil_wstrb    (s_axil_wstrb),
+    .s_axil_wvalid   (s_axil_wvalid),
+    .s_axil_wready   (s_axil_wready),
+    .s_axil_bresp    (s_axil_bresp),
+    .s_axil_bvalid   (s_axil_bvalid),
+    .s_axil_bready   (s_axil_bready),
+    .s_axil_araddr   (s_axil_araddr),
+    .s_axil_arvalid  (s_axil_arvalid),
+    .s_axil_arready  (s_axil_arready),
+    .s_axil_rdata    (s_axil_rdata),
+    .s_axil_rresp    (s_axil_rresp),
+    .s_axil_rvalid   (s_axil_rvalid),
+    .s_axil_rready   (s_axil_rready),
+    .m_axis_rx_tdata (m_axis_rx_tdata),
+    .m_axis_rx_tkeep (m_axis_rx_tkeep),
+    .m_axis_rx_tlast (m_axis_rx_tlast),
+    .m_axis_rx_tuser (m_axis_rx_tuser),
+    .m_axis_rx_tvalid(m_axis_rx_tvalid),
+    .m_axis_rx_tready(m_axis_rx_tready),
+    .s_axis_tx_tdata (s_axis_tx_tdata),
+    .s_axis_tx_tkeep (s_axis_tx_tkeep),
+    .s_axis_tx_tlast (s_axis_tx_tlast),
+    .s_axis_tx_tuser (s_axis_tx_tuser),
+    .s_axis_tx_tvalid(s_axis_tx_tvalid),
+    .s_axis_tx_tready(s_axis_tx_tready)
+  );
+
+  int unsigned rx_slip_count;
+
+  always @(posedge clk) if (rx_slip[0]) rx_slip_count++;
+
+  // RX lane models
+  af_tb_rx_lane #(.LANE(0)) u_lane0 (
+    .clk  (clk),
+    .cycle(cycle),
+    .slip (rx_slip[0]),
+    .block(rx_block[0]),
+    .valid(rx_valid[0])
+  );
+
+  af_tb_rx_lane #(.LANE(1)) u_lane1 (
+    .clk  (clk),
+    .cycle(cycle),
+    .slip (rx_slip[1]),
+    .block(rx_block[1]),
+    .valid(rx_valid[1])
+  );
+
+  af_tb_rx_lane #(.LANE(2)) u_lane2 (
+    .clk  (clk),
+    .cycle(cycle),
+    .slip (rx_slip[2]),
+    .block(rx_block[2]),
+    .valid(rx_valid[2])
+  );
+
+  af_tb_rx_lane #(.LANE(3)) u_lane3 (
+    .clk  (clk),
+    .cycle(cycle),
+    .slip (rx_slip[3]),
+    .block(rx_block[3]),
+    .valid(rx_valid[3])
+  );
+
+  // TX gearbox requests, the four lanes in the same cycle
+  real tx_rate = 0.390625;
+  real tx_credit = 0.5;
+  bit tx_run;
+
+  always @(posedge clk) begin
+    if (tx_run) begin
+      tx_credit += tx_rate;
+      if (tx_credit >= 1.0) begin
+        tx_credit -= 1.0;
+        tx_ready <= '1;
+      end else begin
+        tx_ready <= '0;
+      end
+    end else begin
+      tx_ready <= '0;
+    end
+  end
+
+  // test state
+  string test_name;
+  int mode;
+  real lane_rate;
+  int seed;
+  int unsigned watchdog_cycles;
+  bit in_reset = 1;
+  bit checks_on;
+  int unsigned reset_edges;
+  real copy_stall;
+  bit copy_hold;
+  string pcap_path;
+  int verbose;
+
+  // reset window as the block sees it: low, then two more rising edges
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_edges <= 0;
+      in_reset <= 1'b1;
+    end else if (reset_edges < 1) begin
+      reset_edges <= reset_edges + 1;
+    end else begin
+      in_reset <= 1'b0;
+    end
+  end
+
+  //--------------------------------------------------------------------------------------------
+  // port monitor: every model call happens here, in a fixed order within the cycle
+  //--------------------------------------------------------------------------------------------
+
+  // register slave
+  bit [15:0] read_addr_pending[$];
+  bit write_wait_b;
+  bit read_wait_r;
+  int unsigned bresp_seen;
+  int unsigned rresp_seen;
+  bit [31:0] rdata_seen;
+  int unsigned write_accepts;
+  int unsigned write_responses;
+  int unsigned read_accepts;
+  int unsigned read_responses;
+  longint unsigned write_accept_cycle;
+  longint unsigned read_accept_cycle;
+  longint unsigned first_cycle_after_reset;
+  int unsigned host_beats;
+
+  // host TX stream
+  bit host_abort_seen;
+
+  // RX copy stream
+  bit copy_stalled;
+  bit [127:0] copy_last_data;
+  bit [15:0] copy_last_keep;
+  bit copy_last_last;
+  int unsigned copy_frames;
+  int unsigned copy_failed;
+
+  // RX gaps per lane
+  int unsigned rx_gap[4];
+  bit rx_seen[4];
+
+  // TX lanes
+  bit [3:0] tx_ready_before;
+  bit [57:0] tx_scramble_state;
+  bit tx_in_frame;
+  byte unsigned tx_frame[$];
+  longint unsigned tx_start_cycle;
+  int tx_idles_after;
+  int tx_idles_needed;
+  bit [65:0] tx_idle_lane[4];
+  bit tx_idle_known[4];
+  bit first_cycle_out;
+  longint unsigned tx_request_cycles[$];
+  bit tx_accept_lane4;
+  int tx_preamble_left;
+
+  function automatic void tx_frame_end(int how);
+    int model_result;
+    longint model_trigger;
+    int model_kind;
+
+`ifndef AF_TB_NO_MODEL
+    foreach (tx_frame[i]) afm_tx_byte(tx_frame[i]);
+    model_result = afm_tx_end(how, tx_start_cycle);
+    model_trigger = longint'(afm_last_trigger_cycle());
+    model_kind = afm_last_tx_kind();
+    if (model_result != 0) begin
+      fail($sformatf("model rejects TX frame of %0d bytes ended by %s, started in cycle %0d", tx_frame.size(),
+                     how ? "an error block" : "a terminate", tx_start_cycle));
+    end
+    if (verbose > 0 && (model_kind == 1 || model_kind == 2)) begin
+      if (model_trigger != -1) begin
+        $display("tb: order started in cycle %0d, model trigger cycle %0d, latency %0d", tx_start_cycle,
+                 model_trigger, longint'(tx_start_cycle) - model_trigger);
+      end
+    end
+`endif
+    if (verbose > 0) begin
+      $display("tb: TX frame of %0d bytes from cycle %0d to %0d, %s", tx_frame.size(), tx_start_cycle, cycle,
+               how ? "error block" : "terminate");
+    end
+    order_seen(tx_frame, how, longint'(tx_start_cycle));
+`ifndef AF_TB_NO_MODEL
+    if ((model_kind == 1 || model_kind == 2) && tx_frame.size() >= ORDER_PRICE_OFF + 8) begin
+      int id = int'(get_le(tx_frame, ORDER_PRICE_OFF, 8));
+      if (triggers.exists(id) && triggers[id].done_cycle >= 0 && model_trigger != triggers[id].done_cycle) begin
+        fail($sformatf("trigger %0d completed in cycle %0d, the model says %0d", id, triggers[id].done_cycle,
+                       model_trigger));
+      end
+    end
+`endif
+    if (how == 0 && fcs_good(tx_frame)) begin
+      for (int i = 0; i < tx_frame.size() - 4; i++) tb_pcap_byte(tx_frame[i]);
+      tb_pcap_end(tx_start_cycle);
+    end
+    tx_frame.delete();
+    tx_in_frame = 0;
+  endfunction
+
+  function automatic void tx_decode(bit [65:0] line);
+    bit [63:0] payload;
+    byte unsigned block_type;
+    int k;
+
+    // descrambled inline, because a nested inout argument loses its update in one simulator
+    for (int i = 0; i < 64; i++) begin
+      payload[i] = line[i+2] ^ tx_scramble_state[38] ^ tx_scramble_state[57];
+      tx_scramble_state = {tx_scramble_state[56:0], line[i+2]};
+    end
+    block_type = payload[7:0];
+
+    if (line[1:0] == SYNC_DATA) begin
+      if (!tx_in_frame) begin
+        fail("TX data block outside a frame");
+      end else begin
+        for (int i = 0; i < 8; i++) begin
+          if (tx_preamble_left > 0) begin
+            if (payload[8*i+:8] != ((tx_preamble_left == 1) ? 8'hD5 : 8'h55)) fail("TX preamble after a lane 4 start");
+            tx_preamble_left--;
+          end else begin
+            tx_frame.push_back(payload[8*i+:8]);
+          end
+        end
+      end
+      return;
+    end
+    if (line[1:0] != SYNC_CTRL) begin
+      fail($sformatf("TX block with sync header %b", line[1:0]));
+      return;
+    end
+
+    if (block_type == 8'h78) begin
+      if (tx_in_frame) fail("TX start inside a frame");
+      if (payload[63:8] != 56'hD5_5555_5555_5555) fail($sformatf("TX preamble %h", payload[63:8]));
+      if (tx_idles_after < tx_idles_needed) begin
+        fail($sformatf("TX start after %0d idle blocks, %0d needed", tx_idles_after, tx_idles_needed));
+      end
+      tx_in_frame = 1;
+      tx_frame.delete();
+      tx_start_cycle = cycle;
+      return;
+    end
+
+    if (block_type == 8'h33 && tx_accept_lane4) begin
+      if (tx_in_frame) fail("TX start inside a frame");
+      if (payload[63:40] != 24'h55_5555 || payload[35:8] != 0) fail("TX lane 4 start block");
+      tx_in_frame = 1;
+      tx_preamble_left = 4;
+      tx_frame.delete();
+      tx_start_cycle = cycle;
+      return;
+    end
+
+    if (block_type == 8'h1E) begin
+      if (payload[63:8] == 56'h0) begin
+        if (tx_in_frame) fail("TX idle inside a frame");
+        tx_idles_after++;
+        return;
+      end
+      if (payload[63:8] == error_block() >> 10) begin
+        if (!tx_in_frame) fail("TX error block outside a frame");
+        else tx_frame_end(1);
+        tx_idles_after = 0;
+        tx_idles_needed = 1;
+        return;
+      end
+      fail($sformatf("TX control block with codes %h", payload[63:8]));
+      return;
+    end
+
+    k = term_bytes(block_type);
+    if (k >= 0) begin
+      if (!tx_in_frame) begin
+        fail("TX terminate outside a frame");
+        return;
+      end
+      for (int i = 0; i < k; i++) tx_frame.push_back(payload[8+8*i+:8]);
+      if ((payload >> (8 + 8 * k)) != 0) fail($sformatf("TX terminate T%0d with codes that are not idle", k));
+      tx_frame_end(0);
+      tx_idles_after = 0;
+      tx_idles_needed = (k >= 5) ? 2 : 1;
+      return;
+    end
+    fail($sformatf("TX control block of type %h", block_type));
+  endfunction
+
+  always @(posedge clk) begin
+    now_cycle = cycle;
+`ifndef AF_TB_NO_MODEL
+    afm_cycle(cycle);
+`endif
+
+    // reset behaviour of the ports
+    if (in_reset && checks_on) begin
+      if (s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid || s_axil_rvalid) begin
+        fail("register slave active in reset");
+      end
+      if (m_axis_rx_tvalid || s_axis_tx_tready) fail("stream port active in reset");
+      if (rx_slip != 0) fail("rx_slip in reset");
+      for (int lane = 0; lane < 4; lane++) begin
+        if (tx_valid[lane] && tx_block[lane] != error_block()) begin
+          fail($sformatf("TX lane %0d sends %h in reset, not the error block", lane, tx_block[lane]));
+        end
+      end
+      read_addr_pending.delete();
+      write_wait_b = 0;
+      read_wait_r = 0;
+      host_abort_seen = 0;
+      copy_stalled = 0;
+      tx_in_frame = 0;
+      tx_frame.delete();
+      tx_scramble_state = '1;
+      tx_idles_after = 2;
+      tx_idles_needed = 0;
+      for (int lane = 0; lane < 4; lane++) tx_idle_known[lane] = 0;
+    end
+
+    if (verbose > 2) begin
+      $display("tb: cycle %0d: aw %b%b w %b%b b %b%b ar %b%b r %b%b", cycle, s_axil_awvalid, s_axil_awready,
+               s_axil_wvalid, s_axil_wready, s_axil_bvalid, s_axil_bready, s_axil_arvalid, s_axil_arready,
+               s_axil_rvalid, s_axil_rready);
+    end
+
+    // register writes and reads
+    if (!in_reset) begin
+      if (write_wait_b && !s_axil_bvalid) fail("bvalid did not rise in the cycle after the write");
+      write_wait_b = 0;
+      if (s_axil_bvalid && s_axil_bready) begin
+        bresp_seen = s_axil_bresp;
+        write_responses++;
+      end
+      if (s_axil_awvalid && s_axil_wvalid && (s_axil_awready != s_axil_wready)) begin
+        fail("awready and wready differ");
+      end
+      if (s_axil_awvalid && s_axil_awready && s_axil_wvalid && s_axil_wready) begin
+`ifndef AF_TB_NO_MODEL
+        afm_reg_write(s_axil_awaddr, s_axil_wdata, s_axil_wstrb);
+`endif
+        write_wait_b = 1;
+        write_accepts++;
+        write_accept_cycle = cycle;
+      end
+
+      if (read_wait_r && !s_axil_rvalid) fail("rvalid did not rise in the cycle after the read");
+      if (s_axil_rvalid && s_axil_rready) begin
+        if (read_addr_pending.size() == 0) begin
+          fail("read data without a read");
+        end else begin
+`ifndef AF_TB_NO_MODEL
+          if (afm_reg_read_check(read_addr_pending[0], s_axil_rdata, s_axil_rresp) != 0) begin
+            fail($sformatf("model rejects read of %h: data %h resp %0d", read_addr_pending[0], s_axil_rdata,
+                           s_axil_rresp));
+          end
+`endif
+          void'(read_addr_pending.pop_front());
+          rresp_seen = s_axil_rresp;
+          rdata_seen = s_axil_rdata;
+          read_responses++;
+        end
+      end
+      read_wait_r = 0;
+      if (s_axil_arvalid && s_axil_arready) begin
+        read_addr_pending.push_back(s_axil_araddr);
+        read_wait_r = 1;
+        read_accepts++;
+        read_accept_cycle = cycle;
+      end
+    end
+
+    if (!in_reset && first_cycle_out) first_cycle_after_reset = cycle;
+
+    // host TX beats
+    if (!in_reset && s_axis_tx_tvalid && s_axis_tx_tready) begin
+      host_beats++;
+      for (int i = 0; i < 16; i++) begin
+        if (s_axis_tx_tkeep[i]) begin
+`ifndef AF_TB_NO_MODEL
+          afm_host_tx_byte(s_axis_tx_tdata[8*i+:8]);
+`endif
+        end
+      end
+      // the model learns of a broken tkeep as an abort, which is what it must cause
+      if (s_axis_tx_tuser[0]) host_abort_seen = 1;
+      if (!s_axis_tx_tlast && s_axis_tx_tkeep != '1) host_abort_seen = 1;
+      if (s_axis_tx_tlast && (s_axis_tx_tkeep == 0 || ((s_axis_tx_tkeep + 1) & s_axis_tx_tkeep) != 0)) begin
+        host_abort_seen = 1;
+      end
+      if (s_axis_tx_tlast) begin
+`ifndef AF_TB_NO_MODEL
+        if (afm_host_tx_end(host_abort_seen) != 0) fail("model rejects a host frame");
+`endif
+        host_abort_seen = 0;
+      end
+    end
+
+    // RX lanes, with the gaps before each block
+    for (int lane = 0; lane < 4; lane++) begin
+      if (rx_valid[lane]) begin
+`ifndef AF_TB_NO_MODEL
+        if (rx_gap[lane] != 0 && rx_seen[lane]) afm_rx_gap(lane, rx_gap[lane]);
+        afm_rx_block(lane, rx_block[lane][65:2], rx_block[lane][1:0], cycle);
+`endif
+        rx_gap[lane] = 0;
+        rx_seen[lane] = 1;
+      end else begin
+        rx_gap[lane]++;
+      end
+    end
+
+    if (!in_reset && mode != 2 && rx_slip[3:1] != 0) fail("rx_slip on an unused lane");
+
+    // TX lanes
+    for (int lane = 0; lane < 4 && checks_on; lane++) begin
+      if (tx_valid[lane] !== tx_ready_before[lane]) begin
+        fail($sformatf("TX lane %0d: tx_valid %b, tx_ready one cycle earlier %b", lane, tx_valid[lane],
+                       tx_ready_before[lane]));
+      end
+    end
+    tx_ready_before = tx_ready;
+    if (tx_ready[0]) begin
+      tx_request_cycles.push_back(cycle);
+      if (tx_request_cycles.size() > 256) void'(tx_request_cycles.pop_front());
+    end
+    if (!in_reset) begin
+      // The request of the last cycle in reset may still be answered with the raw error block.
+      if (tx_valid[0] && !(first_cycle_out && tx_block[0] == error_block())) tx_decode(tx_block[0]);
+      for (int lane = 1; lane < 4; lane++) begin
+        if (tx_valid[lane] && mode != 2 && !(first_cycle_out && tx_block[lane] == error_block())) begin
+          if (!tx_idle_known[lane]) begin
+            tx_idle_lane[lane] = tx_block[lane];
+            tx_idle_known[lane] = 1;
+          end else if (tx_block[lane] != tx_idle_lane[lane]) begin
+            fail($sformatf("unused TX lane %0d changed its block", lane));
+            tx_idle_lane[lane] = tx_block[lane];
+          end
+        end
+      end
+    end
+
+    // RX copy beats
+    if (!in_reset) begin
+      if (copy_stalled) begin
+        if (!m_axis_rx_tvalid || m_axis_rx_tdata != copy_last_data || m_axis_rx_tkeep != copy_last_keep
+            || m_axis_rx_tlast != copy_last_last) begin
+          fail("RX copy beat changed while stalled");
+        end
+      end
+      copy_stalled = m_axis_rx_tvalid && !m_axis_rx_tready;
+      copy_last_data = m_axis_rx_tdata;
+      copy_last_keep = m_axis_rx_tkeep;
+      copy_last_last = m_axis_rx_tlast;
+      if (m_axis_rx_tvalid && m_axis_rx_tready) begin
+        if (!m_axis_rx_tlast && m_axis_rx_tkeep != '1) fail("RX copy beat not full before tlast");
+        if (m_axis_rx_tlast && (m_axis_rx_tkeep == 0 || ((m_axis_rx_tkeep + 1) & m_axis_rx_tkeep) != 0)) begin
+          fail($sformatf("RX copy last beat tkeep %h", m_axis_rx_tkeep));
+        end
+        if (!m_axis_rx_tlast && m_axis_rx_tuser[0]) fail("RX copy tuser on a beat that is not the last");
+        for (int i = 0; i < 16; i++) begin
+          if (m_axis_rx_tkeep[i]) begin
+`ifndef AF_TB_NO_MODEL
+            afm_copy_byte(m_axis_rx_tdata[8*i+:8]);
+`endif
+          end
+        end
+        if (m_axis_rx_tlast) begin
+`ifndef AF_TB_NO_MODEL
+          if (afm_copy_end(m_axis_rx_tuser[0]) != 0) fail("model rejects an RX copy frame");
+`endif
+          copy_frames++;
+          if (m_axis_rx_tuser[0]) copy_failed++;
+        end
+      end
+    end
+    first_cycle_out = in_reset;
+  end
+
+  // RX copy sink readiness
+  always @(posedge clk) begin
+    if (copy_hold) m_axis_rx_tready <= 1'b0;
+    else m_axis_rx_tready <= (copy_stall == 0.0) || (real'($urandom) / 4294967296.0 >= copy_stall);
+  end
+
+  //--------------------------------------------------------------------------------------------
+  // register master
+  //--------------------------------------------------------------------------------------------
+
+  // Handshakes are taken from the monitor, which samples at the edge, and the masters look at its
+  // record a little after the edge. Two simulators order a resumed task and the edge's updates
+  // differently, so a task never samples the block's outputs itself.
+  task automatic after_edge();
+    @(posedge clk);
+    #0.1;
+  endtask
+
+  task automatic reg_write(input int unsigned address, input int unsigned data, input bit [3:0] strb = 4'hF);
+    int unsigned accepts;
+    int unsigned responses;
+    #0.1;
+    accepts = write_accepts;
+    responses = write_responses;
+    s_axil_awaddr = address[15:0];
+    s_axil_wdata = data;
+    s_axil_wstrb = strb;
+    s_axil_awvalid = 1'b1;
+    s_axil_wvalid = 1'b1;
+    s_axil_bready = 1'b1;
+    do after_edge(); while (write_accepts == accepts);
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid = 1'b0;
+    while (write_responses == responses) after_edge();
+    if (verbose > 1) $display("tb: cycle %0d: write %h to %h, response %0d", cycle, data, address, bresp_seen);
+  endtask
+
+  task automatic reg_read(input int unsigned address, output int unsigned data);
+    int unsigned accepts;
+    int unsigned responses;
+    #0.1;
+    accepts = read_accepts;
+    responses = read_responses;
+    s_axil_araddr = address[15:0];
+    s_axil_arvalid = 1'b1;
+    s_axil_rready = 1'b1;
+    do after_edge(); while (read_accepts == accepts);
+    s_axil_arvalid = 1'b0;
+    while (read_responses == responses) after_edge();
+    data = rdata_seen;
+    if (verbose > 1) $display("tb: cycle %0d: read %h from %h, response %0d", cycle, data, address, rresp_seen);
+  endtask
+
+  task automatic reg_expect(input int unsigned address, input int unsigned expected, input string name);
+    int unsigned data;
+    reg_read(address, data);
+    if (data != expected) fail($sformatf("%s reads %h, expected %h", name, data, expected));
+  endtask
+
+  task automatic wait_status_clear(input int unsigned mask, input string name);
+    int unsigned status;
+    for (int i = 0; i < 200; i++) begin
+      reg_read(addr(R_STATUS), status);
+      if ((status & mask) == 0) return;
+    end
+    fail($sformatf("%s stays busy", name));
+  endtask
+
+  //--------------------------------------------------------------------------------------------
+  // configuration
+  //--------------------------------------------------------------------------------------------
+
+  task automatic config_feed();
+    reg_write(addr(R_GROUP_ADDR, 0), FEED_GROUP);
+    reg_write(addr(R_GROUP_PORT, 0), 32'h8000_0000 | FEED_PORT);
+    reg_write(addr(R_MT_OFFSETS, 0), MSG_INSTR_OFF | (MSG_PRICE_OFF << 8) | (MSG_QTY_OFF << 16));
+    reg_write(addr(R_MT_TYPE, 0), 32'h8000_0000 | MSG_TYPE_TRADE);
+  endtask
+
+  task automatic load_template(input int index, input int length, input bit udp_checksum = 1);
+    byte unsigned image[$];
+    int unsigned word;
+    int unsigned patch;
+
+    build_order_template(image, length, udp_checksum, index);
+    while (image.size() % 16 != 0) image.push_back(8'h00);
+    for (int line = 0; line < image.size() / 16; line++) begin
+      for (int w = 0; w < 4; w++) begin
+        word = {image[16*line+4*w+3], image[16*line+4*w+2], image[16*line+4*w+1], image[16*line+4*w]};
+        reg_write(addr(R_TR_DATA, w), word);
+      end
+      reg_write(addr(R_TR_CMD), line | (index << 4) | 32'h100);
+      wait_status_clear(STATUS_TR_BUSY, "TR_BUSY");
+    end
+    patch = 32'h0F | ((length >= ORDER_SEQ_OFF + 4) ? 32'h10 : 32'h0);
+    reg_write(addr(R_TD_HDR, index), ORDER_IP_OFF | (ORDER_UDP_OFF << 8));
+    reg_write(addr(R_TD_PATCH, index), patch);
+    reg_write(addr(R_TD_OFFSETS, index), ORDER_PRICE_OFF | (ORDER_QTY_OFF << 8) | (ORDER_INSTR_OFF << 16)
+                                         | (ORDER_SEQ_OFF << 24));
+    reg_write(addr(R_TD_SEQ, index), 32'h1000_0000 + (index << 16));
+    reg_write(addr(R_TD_CTRL, index), 1 | (length << 16));
+    template_length[index] = length;
+    template_seq[index] = 32'h1000_0000 + (index << 16);
+  endtask
+
+  task automatic table_command(input int unsigned instr, input int unsigned op, input int template_index = 0,
+                               input int unsigned quantity = 10, input longint threshold = 64'h7FFF_FFFF_FFFF_FFFF,
+                               input bit sense = 0, input int way = 0, input bit valid = 1);
+    reg_write(addr(R_TT_DATA, 0), threshold[31:0]);
+    reg_write(addr(R_TT_DATA, 1), threshold[63:32]);
+    reg_write(addr(R_TT_DATA, 2), instr);
+    reg_write(addr(R_TT_DATA, 3), (quantity & 32'hFF_FFFF) | (template_index << 24) | (sense << 28)
+                                  | (valid << 31));
+    reg_write(addr(R_TT_CMD), tb_tt_set(instr) | (way << 12) | (op << 16));
+    if (op == OP_WRITE_ARM || op == OP_ARM) note_arm(instr);
+    if (op == OP_WRITE_ARM || op == OP_WRITE_KEEP || op == OP_WRITE_DISARM) begin
+      entry_qty[instr] = quantity & 32'hFF_FFFF;
+      entry_template[instr] = template_index;
+    end
+    wait_status_clear(STATUS_TT_BUSY, "TT_BUSY");
+  endtask
+
+  task automatic arm(input int unsigned instr, input int template_index = 0, input int unsigned quantity = 10);
+    table_command(instr, OP_WRITE_ARM, template_index, quantity);
+  endtask
+
+  task automatic wait_lock();
+    int unsigned status;
+    for (int i = 0; i < 3000; i++) begin
+      reg_read(addr(R_STATUS), status);
+      if (status[0]) return;
+      repeat (8) @(posedge clk);
+    end
+    fail("lane 0 never locks");
+  endtask
+
+  task automatic enable(input bit host_tx = 1);
+    reg_write(addr(R_CTRL), (mode << 1));
+    reg_write(addr(R_CTRL), (mode << 1) | CTRL_ENABLE | (host_tx ? CTRL_HOST_TX_EN : 0));
+  endtask
+
+  // Reset with a write and a read held from inside reset, both due in the first cycle after it
+  task automatic reset_block(input int low_cycles = 5, input bit first_cycle_access = 1);
+    int unsigned writes_before;
+    int unsigned reads_before;
+    int unsigned responses_before;
+
+`ifndef AF_TB_NO_MODEL
+    afm_reset();
+`endif
+    orders_good = 0;
+    orders_killed = 0;
+    next_ip_id = 0;
+    entry_qty.delete();
+    entry_template.delete();
+    #0.1;
+    rst_n = 1'b0;
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid = 1'b0;
+    s_axil_arvalid = 1'b0;
+    s_axis_tx_tvalid = 1'b0;
+    repeat (low_cycles) after_edge();
+    checks_on = 1;
+    if (first_cycle_access) begin
+      s_axil_awaddr = addr(R_MARGIN_10G)[15:0];
+      s_axil_wdata = 32'd32;
+      s_axil_wstrb = 4'hF;
+      s_axil_awvalid = 1'b1;
+      s_axil_wvalid = 1'b1;
+      s_axil_bready = 1'b1;
+      s_axil_araddr = addr(R_ID)[15:0];
+      s_axil_arvalid = 1'b1;
+      s_axil_rready = 1'b1;
+    end
+    writes_before = write_accepts;
+    reads_before = read_accepts;
+    responses_before = read_responses;
+    after_edge();
+    rst_n = 1'b1;
+    repeat (3) after_edge();
+    if (first_cycle_access) begin
+      if (write_accepts != writes_before + 1 || write_accept_cycle != first_cycle_after_reset) begin
+        fail("write held through reset not accepted in the first cycle after it");
+      end
+      if (read_accepts != reads_before + 1 || read_accept_cycle != first_cycle_after_reset) begin
+        fail("read held through reset not accepted in the first cycle after it");
+      end
+      s_axil_awvalid = 1'b0;
+      s_axil_wvalid = 1'b0;
+      s_axil_arvalid = 1'b0;
+      after_edge();
+      if (read_responses != responses_before + 1) fail("no read data in the cycle after the first-cycle read");
+      if (rdata_seen != tb_reg_const(0)) fail($sformatf("ID read in the first cycle after reset gives %h", rdata_seen));
+    end
+  endtask
+
+  // ID and version, then the feed, one template and the lane
+  task automatic bring_up(input int template_length = 64, input bit first_cycle_access = 1);
+    reset_block(5, first_cycle_access);
+    if (verbose > 0) $display("tb: cycle %0d: out of reset", cycle);
+    reg_expect(addr(R_ID), tb_reg_const(0), "ID");
+    reg_expect(addr(R_VERSION), tb_reg_const(1), "VERSION");
+    config_feed();
+    load_template(0, template_length);
+    if (verbose > 0) $display("tb: cycle %0d: configured", cycle);
+    reg_write(addr(R_CTRL), (mode << 1));
+    wait_lock();
+    if (verbose > 0) $display("tb: cycle %0d: lane 0 locked", cycle);
+    enable();
+    host_sync();
+    if (verbose > 0) $display("tb: cycle %0d: enabled", cycle);
+  endtask
+
+  //--------------------------------------------------------------------------------------------
+  // host TX master
+  //--------------------------------------------------------------------------------------------
+
+  real host_gap_chance;
+  bit host_bad_keep;
+
+  task automatic host_send(const ref byte unsigned frame[$], input bit abort = 0, input int stop_after_beats = -1);
+    int beats = (frame.size() + 15) / 16;
+    int unsigned beats_before;
+    #0.1;
+    for (int beat = 0; beat < beats; beat++) begin
+      if (stop_after_beats >= 0 && beat == stop_after_beats) return;
+      while (host_gap_chance > 0.0 && real'($urandom) / 4294967296.0 < host_gap_chance) begin
+        s_axis_tx_tvalid = 1'b0;
+        after_edge();
+      end
+      for (int i = 0; i < 16; i++) begin
+        s_axis_tx_tdata[8*i+:8] = (16 * beat + i < frame.size()) ? frame[16*beat+i] : 8'h00;
+        s_axis_tx_tkeep[i] = (16 * beat + i < frame.size());
+      end
+      if (host_bad_keep && beat == beats - 1) s_axis_tx_tkeep = 16'h00F5;
+      s_axis_tx_tlast = (beat == beats - 1);
+      s_axis_tx_tuser = abort && (beat == beats - 1);
+      s_axis_tx_tvalid = 1'b1;
+      beats_before = host_beats;
+      do after_edge(); while (host_beats == beats_before);
+    end
+    s_axis_tx_tvalid = 1'b0;
+  endtask
+
+  // the rest of a frame whose head was sent before a reset
+  task automatic host_send_tail(const ref byte unsigned frame[$], input int from_beat);
+    int beats = (frame.size() + 15) / 16;
+    int unsigned beats_before;
+    #0.1;
+    for (int beat = from_beat; beat < beats; beat++) begin
+      for (int i = 0; i < 16; i++) begin
+        s_axis_tx_tdata[8*i+:8] = (16 * beat + i < frame.size()) ? frame[16*beat+i] : 8'h00;
+        s_axis_tx_tkeep[i] = (16 * beat + i < frame.size());
+      end
+      s_axis_tx_tlast = (beat == beats - 1);
+      s_axis_tx_tuser = 1'b0;
+      s_axis_tx_tvalid = 1'b1;
+      beats_before = host_beats;
+      do after_edge(); while (host_beats == beats_before);
+    end
+    s_axis_tx_tvalid = 1'b0;
+  endtask
+
+  int host_serial;
+
+  function automatic void make_host_frame(ref byte unsigned frame[$], input int length);
+    frame.delete();
+    for (int i = 0; i < 6; i++) frame.push_back(8'hFF);
+    frame.push_back(8'h02);
+    for (int i = 0; i < 4; i++) frame.push_back(8'h00);
+    frame.push_back(8'h77);
+    frame.push_back(8'h88);
+    frame.push_back(8'hB5);
+    host_serial++;
+    for (int i = 0; i < 4; i++) frame.push_back(byte'(host_serial >> (8 * i)));
+    while (frame.size() < length) frame.push_back(byte'($urandom));
+  endfunction
+
+  // the dummy frame that software sends after reset
+  task automatic host_sync();
+    byte unsigned frame[$];
+    int unsigned status;
+    frame.push_back(8'h00);
+    host_send(frame, 1);
+    reg_read(addr(R_STATUS), status);
+    if ((status & STATUS_HOST_TX_SYNC) == 0) fail("HOST_TX_SYNC low after the first tlast");
+  endtask
+
+  //--------------------------------------------------------------------------------------------
+  // feed traffic
+  //--------------------------------------------------------------------------------------------
+
+  int feed_sequence[64];
+
+  // Send a built feed frame on lane 0 and register its triggers. Returns the frame ID.
+  function automatic int send_feed(feed_frame frame, input bit bad = 0, input int gap = 12,
+                                    input bit not_feed = 0);
+    int frame_id = new_frame(bad || frame.bad_fcs || frame.bad_ip_checksum);
+    int ids[$];
+    int ends[$];
+    foreach (frame.messages[m]) begin
+      if (frame.messages[m].trigger) begin
+        int id = new_trigger(frame_id, frame.messages[m].instr);
+        frame.messages[m].price = id;
+        if (not_feed || frame.messages[m].length < feed_frame::field_end(frame.messages[m])
+            || (frame.cut_last_message > 0 && m == frame.messages.size() - 1)) begin
+          triggers[id].may_fire = 0;
+        end
+        ids.push_back(id);
+      end
+    end
+    frame.build();
+    foreach (frame.messages[m]) begin
+      if (frame.messages[m].trigger) ends.push_back(frame.fields_end[m]);
+    end
+    u_lane0.send_frame(frame.bytes, frame_id, gap, ids, ends);
+    return frame_id;
+  endfunction
+
+  function automatic feed_frame new_feed(input int channel = 0);
+    feed_frame frame = new();
+    frame.channel = channel;
+    frame.seq_number = feed_sequence[channel];
+    return frame;
+  endfunction
+
+  function automatic void count_feed(feed_frame frame);
+    feed_sequence[frame.channel] += frame.messages.size();
+  endfunction
+
+  task automatic wait_lane_idle();
+    while (!u_lane0.idle_now()) @(posedge clk);
+  endtask
+
+  // wait for the lane, the queue and the TX side to go quiet
+  task automatic drain(input int extra = 400);
+    int unsigned status;
+    wait_lane_idle();
+    repeat (extra) @(posedge clk);
+    for (int i = 0; i < 200; i++) begin
+      reg_read(addr(R_STATUS), status);
+      if (status[23:20] == 0 && !tx_in_frame) break;
+      repeat (50) @(posedge clk);
+    end
+    repeat (100) @(posedge clk);
+  endtask
+
+  //--------------------------------------------------------------------------------------------
+  // end of test
+  //--------------------------------------------------------------------------------------------
+
+  int unsigned counter_value[64];
+  int unsigned counter_base[64];
+
+  task automatic read_counters();
+    int counters = tb_reg_const(2);
+    for (int i = 0; i < counters; i++) begin
+      reg_read(addr(R_COUNTER, i), counter_value[i]);
+    end
+  endtask
+
+  task automatic finish_counters_check();
+    int counters = tb_reg_const(2);
+    read_counters();
+`ifndef AF_TB_NO_MODEL
+    for (int i = 0; i < counters; i++) begin
+      if (afm_counter_check(i, counter_value[i]) != 0) begin
+        fail($sformatf("counter %0d reads %0d, model expects %0d", i, counter_value[i], afm_counter(i)));
+      end
+    end
+`endif
+  endtask
+
+  task automatic finish_test();
+    int unsigned data;
+
+    drain();
+    finish_counters_check();
+    begin
+      string line = "";
+      for (int i = 0; i < tb_reg_const(2); i++) begin
+        if (counter_value[i] != 0) line = {line, $sformatf(" %0d:%0d", i, counter_value[i])};
+      end
+      $display("tb: counters (index:value)%s", line);
+    end
+`ifndef AF_TB_NO_MODEL
+    if (afm_final() != 0) fail("model final check fails");
+    $display("tb: model expected %0d orders, saw %0d", afm_orders_expected(), afm_orders_seen());
+`endif
+    if (counter_value[tb_reg_const(9)] != orders_good) begin
+      fail($sformatf("ORDER_GOOD %0d, good orders decoded %0d", counter_value[tb_reg_const(9)], orders_good));
+    end
+    if (counter_value[tb_reg_const(8)] != orders_killed) begin
+      fail($sformatf("KILL %0d, killed orders decoded %0d", counter_value[tb_reg_const(8)], orders_killed));
+    end
+    reg_read(addr(R_LAT_COUNT), data);
+    $display("tb: LAT_COUNT %0d", data);
+    tb_pcap_close();
+    $display("tb: %s %s: %0d good orders, %0d killed, %0d host frames on TX, %0d copies (%0d flagged), %0d errors",
+             test_name, mode ? "25G" : "10G", orders_good, orders_killed, host_frames_seen, copy_frames,
+             copy_failed, error_count);
+    if (error_count != 0) $fatal(1, "tb: %s failed with %0d errors", test_name, error_count);
+    $display("tb: PASS");
+    $finish;
+  endtask
+
+  `include "af_tb_tests.svh"
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
+    if (!$value$plusargs("MODE=%d", mode)) mode = 0;
+    if (!$value$plusargs("WATCHDOG=%d", watchdog_cycles)) watchdog_cycles = 200000;
+    if (!$value$plusargs("PCAP=%s", pcap_path)) pcap_path = "";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    lane_rate = (mode == 1) ? 0.9765625 : 0.390625;
+    tx_rate = lane_rate;
+    tx_run = 1;
+    if (pcap_path != "" && tb_pcap_open(pcap_path) != 0) fail($sformatf("cannot open %s", pcap_path));
+`ifndef AF_TB_NO_MODEL
+    if (!$value$plusargs("MODEL_VERBOSE=%d", verbose)) verbose = 0;
+    afm_set_verbose(verbose);
+`endif
+    u_lane0.start(lane_rate, 1 + $urandom_range(64, 0));
+    run_test(test_name);
+  end
+
+  // cycle watchdog
+  initial begin
+    #1;
+    wait (watchdog_cycles != 0);
+    while (cycle < watchdog_cycles) @(posedge clk);
+    fail($sformatf("watchdog: %s still running after %0d cycles", test_name, watchdog_cycles));
+    $fatal(1, "tb: watchdog");
+  end
+
+endmodule

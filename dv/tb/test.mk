@@ -1,0 +1,179 @@
+# Top-level testbench targets
+
+TB_BUILD := $(BUILD)/tb
+TB_LIB := $(TB_BUILD)/libaf_tb
+TB_FILELIST ?= dv/tb/af_tb.f
+TB_MODEL_LIB := $(if $(MODEL_LIB),$(MODEL_LIB),$(BUILD)/model/libafmodel.so)
+TB_SOURCES := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.f) rtl/af_t2t_top.f
+
+.PHONY: tb-lib
+
+tb-lib: $(TB_LIB).so
+
+$(TB_LIB).so: dv/tb/af_tb_dpi.c sw/af_t2t_regs.h
+	mkdir -p $(TB_BUILD)
+	$(CC) -O2 -Wall -shared -fPIC -Isw -o $@ dv/tb/af_tb_dpi.c -lz
+
+# $(call tb_sim,RUN,TEST,MODE,SEED,EXTRA): one run against the port engine, log and capture in build/tb/RUN
+tb_sim = mkdir -p $(TB_BUILD)/$(1) && rm -f $(TB_BUILD)/$(1)/tx.pcap && \
+  { $(call sim_run,af_tb_top,$(TB_FILELIST),$(4),af_t2t_top,$(call sim_dpi,$(TB_LIB)) \
+      $(call sim_dpi,$(basename $(TB_MODEL_LIB))) $(call sim_plusarg,TEST=$(2)) $(call sim_plusarg,MODE=$(3)) \
+      $(call sim_plusarg,SEED=$(4)) $(call sim_plusarg,PCAP=$(TB_BUILD)/$(1)/tx.pcap) $(5)) \
+      > $(TB_BUILD)/$(1)/sim.log 2>&1; status=$$?; grep '^tb:' $(TB_BUILD)/$(1)/sim.log; \
+    if [ $$status -ne 0 ] || ! grep -q '^tb: PASS' $(TB_BUILD)/$(1)/sim.log; then \
+      grep -m 40 -i 'error\|fatal' $(TB_BUILD)/$(1)/sim.log; echo "$(1): FAIL (log $(TB_BUILD)/$(1)/sim.log)"; exit 1; fi; }
+
+# $(call tb_pcap,RUN,MIN_IPV4_FRAMES)
+tb_pcap = bash dv/tb/check_pcap.sh $(TB_BUILD)/$(1)/tx.pcap $(2)
+
+TB_DEPS := $(TB_LIB).so $(TB_MODEL_LIB) $(TB_SOURCES)
+
+# lane model and TX decoder against a loopback, and the capture check on good and bad checksums
+test-top-selftest: $(TB_LIB).so
+	mkdir -p $(TB_BUILD)/selftest
+	$(call sim_run,af_tb_top,dv/tb/af_tb_selftest.f,1,af_t2t_top,$(call sim_define,AF_TB_NO_MODEL) \
+	  $(call sim_dpi,$(TB_LIB)) $(call sim_plusarg,TEST=selftest) \
+	  $(call sim_plusarg,PCAP=$(TB_BUILD)/selftest/tx.pcap)) > $(TB_BUILD)/selftest/sim.log 2>&1 || \
+	  { cat $(TB_BUILD)/selftest/sim.log; exit 1; }
+	grep -q '^tb: PASS' $(TB_BUILD)/selftest/sim.log
+	bash dv/tb/check_pcap.sh $(TB_BUILD)/selftest/tx.pcap 16
+	$(call sim_run,af_tb_top,dv/tb/af_tb_selftest.f,1,af_t2t_top,$(call sim_define,AF_TB_NO_MODEL) \
+	  $(call sim_dpi,$(TB_LIB)) $(call sim_plusarg,TEST=selftest) $(call sim_plusarg,BADCSUM=1) \
+	  $(call sim_plusarg,PCAP=$(TB_BUILD)/selftest/bad.pcap)) > $(TB_BUILD)/selftest/bad.log 2>&1
+	if bash dv/tb/check_pcap.sh $(TB_BUILD)/selftest/bad.pcap 16 > $(TB_BUILD)/selftest/bad_check.log; then \
+	  echo "check_pcap.sh passed a capture with bad UDP checksums"; exit 1; fi
+	grep -q 'UDP checksum' $(TB_BUILD)/selftest/bad_check.log
+
+test-top-smoke-10g: $(TB_DEPS)
+	$(call tb_sim,smoke-10g,smoke,0,11,)
+	$(call tb_pcap,smoke-10g,1)
+
+test-top-smoke-25g: $(TB_DEPS)
+	$(call tb_sim,smoke-25g,smoke,1,12,)
+	$(call tb_pcap,smoke-25g,1)
+
+test-top-kill-10g: $(TB_DEPS)
+	$(call tb_sim,kill-10g,kill,0,21,)
+	$(call tb_pcap,kill-10g,5)
+
+test-top-kill-25g: $(TB_DEPS)
+	$(call tb_sim,kill-25g,kill,1,22,)
+	$(call tb_pcap,kill-25g,5)
+
+test-top-latency-10g: $(TB_DEPS)
+	$(call tb_sim,latency-10g,latency,0,31,)
+	$(call tb_pcap,latency-10g,64)
+
+test-top-latency-25g: $(TB_DEPS)
+	$(call tb_sim,latency-25g,latency,1,32,)
+	$(call tb_pcap,latency-25g,64)
+
+test-top-prefcs-10g: $(TB_DEPS)
+	$(call tb_sim,prefcs-10g,prefcs,0,41,$(call sim_plusarg,WATCHDOG=400000))
+	$(call tb_pcap,prefcs-10g,40)
+
+test-top-b2b-10g: $(TB_DEPS)
+	$(call tb_sim,b2b-10g,b2b,0,51,)
+
+test-top-b2b-25g: $(TB_DEPS)
+	$(call tb_sim,b2b-25g,b2b,1,52,)
+
+TB_NOISE := $(call sim_plusarg,WATCHDOG=4000000) $(call sim_plusarg,FRAMES=12000)
+TB_STRESS := $(call sim_plusarg,WATCHDOG=2000000) $(call sim_plusarg,FRAMES=4000) $(call sim_plusarg,ERROR_RATE=1e-3)
+
+test-top-noise-10g: $(TB_DEPS)
+	$(call tb_sim,noise-10g,noise,0,61,$(TB_NOISE))
+	$(call tb_pcap,noise-10g,1000)
+
+test-top-noise-25g: $(TB_DEPS)
+	$(call tb_sim,noise-25g,noise,1,62,$(TB_NOISE))
+	$(call tb_pcap,noise-25g,1000)
+
+# ten times the target error rate, to hit more frames in the same time
+test-top-noise-stress-10g: $(TB_DEPS)
+	$(call tb_sim,noise-stress-10g,noise,0,63,$(TB_STRESS))
+	$(call tb_pcap,noise-stress-10g,1000)
+
+test-top-noise-stress-25g: $(TB_DEPS)
+	$(call tb_sim,noise-stress-25g,noise,1,64,$(TB_STRESS))
+	$(call tb_pcap,noise-stress-25g,1000)
+
+# zero margin: good orders may be killed, bad ones must still never escape
+test-top-noise-margin0-10g: $(TB_DEPS)
+	$(call tb_sim,noise-margin0-10g,noise,0,65,$(TB_STRESS) $(call sim_plusarg,MARGIN=0))
+	$(call tb_pcap,noise-margin0-10g,1000)
+
+test-top-noise-margin0-25g: $(TB_DEPS)
+	$(call tb_sim,noise-margin0-25g,noise,1,66,$(TB_STRESS) $(call sim_plusarg,MARGIN=0))
+	$(call tb_pcap,noise-margin0-25g,1000)
+
+test-top-regs-10g: $(TB_DEPS)
+	$(call tb_sim,regs-10g,regs,0,121,)
+
+# register writes with bits above the 12-bit length fields
+test-top-regs-wide-10g: $(TB_DEPS)
+	$(call tb_sim,regs-wide-10g,regs,0,122,$(call sim_plusarg,WIDE_WRITES=1))
+
+test-top-corner-10g: $(TB_DEPS)
+	$(call tb_sim,corner-10g,corner,0,71,$(call sim_plusarg,WATCHDOG=600000))
+	$(call tb_pcap,corner-10g,100)
+
+test-top-corner-25g: $(TB_DEPS)
+	$(call tb_sim,corner-25g,corner,1,72,$(call sim_plusarg,WATCHDOG=600000))
+	$(call tb_pcap,corner-25g,100)
+
+test-top-los-10g: $(TB_DEPS)
+	$(call tb_sim,los-10g,los,0,81,)
+	$(call tb_pcap,los-10g,1)
+
+test-top-host-10g: $(TB_DEPS)
+	$(call tb_sim,host-10g,host,0,91,$(call sim_plusarg,WATCHDOG=400000))
+	$(call tb_pcap,host-10g,20)
+
+test-top-reset-10g: $(TB_DEPS)
+	$(call tb_sim,reset-10g,reset,0,101,)
+	$(call tb_pcap,reset-10g,4)
+
+test-top-hitless-10g: $(TB_DEPS)
+	$(call tb_sim,hitless-10g,hitless,0,111,$(call sim_plusarg,WATCHDOG=400000))
+	$(call tb_pcap,hitless-10g,32)
+
+test-top-random-10g: $(TB_DEPS)
+	$(call tb_sim,random-10g,random,0,131,$(call sim_plusarg,WATCHDOG=6000000) $(call sim_plusarg,FRAMES=6000))
+	$(call tb_pcap,random-10g,500)
+
+test-top-random-25g: $(TB_DEPS)
+	$(call tb_sim,random-25g,random,1,132,$(call sim_plusarg,WATCHDOG=6000000) $(call sim_plusarg,FRAMES=6000))
+	$(call tb_pcap,random-25g,500)
+
+test-top-regs-25g: $(TB_DEPS)
+	$(call tb_sim,regs-25g,regs,1,123,)
+
+test-top-los-25g: $(TB_DEPS)
+	$(call tb_sim,los-25g,los,1,82,)
+	$(call tb_pcap,los-25g,1)
+
+test-top-host-25g: $(TB_DEPS)
+	$(call tb_sim,host-25g,host,1,92,$(call sim_plusarg,WATCHDOG=400000))
+	$(call tb_pcap,host-25g,20)
+
+test-top-reset-25g: $(TB_DEPS)
+	$(call tb_sim,reset-25g,reset,1,102,)
+	$(call tb_pcap,reset-25g,4)
+
+test-top-hitless-25g: $(TB_DEPS)
+	$(call tb_sim,hitless-25g,hitless,1,112,$(call sim_plusarg,WATCHDOG=400000))
+	$(call tb_pcap,hitless-25g,32)
+
+# The same testbench in Verilator, for coverage runs: build/tb/verilator/Vaf_tb_top +TEST=... +MODE=...
+# Add --coverage through TB_VERILATOR_FLAGS.
+TB_VERILATOR_FLAGS ?=
+TB_VL_BUILD := $(TB_BUILD)/verilator
+
+.PHONY: tb-verilator
+
+tb-verilator: $(TB_LIB).so $(TB_MODEL_LIB)
+	$(VERILATOR) --binary --timing -Wno-fatal -Wno-lint -Wno-style $(TB_VERILATOR_FLAGS) --top-module af_tb_top \
+	  -f $(TB_FILELIST) --Mdir $(TB_VL_BUILD) -CFLAGS "-O0 -I$(abspath sw)" \
+	  -LDFLAGS "-lz $(abspath $(TB_MODEL_LIB)) -Wl,-rpath,$(abspath $(dir $(TB_MODEL_LIB)))" \
+	  $(abspath dv/tb/af_tb_dpi.c) -j 2 > $(TB_BUILD)/verilator.log 2>&1 || { tail -30 $(TB_BUILD)/verilator.log; exit 1; }
