@@ -98,11 +98,15 @@ AXI4-Lite register slave
      - Read data and response.
 
 The slave takes one write and one read at a time. A write is accepted in the cycle in which both
-``awvalid`` and ``wvalid`` are high and no write response is waiting: ``awready`` and ``wready``
-are then high together for that one cycle, the register takes the new value at the end of it, and
-``bvalid`` rises in the next cycle. A read is accepted when ``arvalid`` is high and no read data is
-waiting; ``rvalid`` rises in the next cycle with the value the register held at the end of the
-accepting cycle. Protection bits are not used and there are no ``awprot`` and ``arprot`` ports.
+``awvalid`` and ``wvalid`` are high and no write response is waiting, and ``awready`` and
+``wready`` are then high together for that one cycle. The write takes effect at the end of the
+next cycle, the one in which ``bvalid`` rises. Its refusal checks are made against the state of
+that cycle, and its flags, busy bits and commands act in it. A read is accepted when ``arvalid`` is
+high, no read data is waiting and no write is taking effect, so ``arready`` is low in the cycle in
+which ``bvalid`` rises. ``rvalid`` rises in the next cycle with the value the register held at the
+end of the accepting cycle. A read accepted in the same cycle as a write therefore returns the old
+value, and a read accepted once ``bvalid`` has risen returns the new one. Protection bits are not
+used and there are no ``awprot`` and ``arprot`` ports.
 
 Writes honour ``wstrb`` on every read-write register (a byte whose strobe is low keeps its value).
 Command registers (``CMD``, ``TR_CMD``, ``TT_CMD``) act on every accepted write whatever the
@@ -751,7 +755,7 @@ Where host and hardware meet
    * - Sequence state
      - The clear wins over a pass verdict in the same cycle. Reads are free.
    * - Group, message template, length and margin registers
-     - A write takes effect at the end of its cycle. A frame or message being parsed at that
+     - A write takes effect at the end of the cycle in which its ``bvalid`` rises. A frame or message being parsed at that
        moment may see either value.
    * - Mode and marker registers
      - Writes while enabled are ignored and flagged.

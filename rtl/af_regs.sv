@@ -1,7 +1,8 @@
 // AXI4-Lite register slave. It holds the datapath configuration, the flags and the counters, and
 // reads back the status of the other units, while the descriptors and the command staging sit in
-// af_regs_tmpl. One write and one read are taken at a time. Writes act at the end of the accepting
-// cycle and reads return the registers as they stood in it.
+// af_regs_tmpl. One write and one read are taken at a time. An accepted write is registered and
+// acts at the end of the next cycle, the one in which bvalid rises, and reads return the registers
+// as they stood in the accepting cycle.
 module af_regs
   import af_pkg::*;
   import af_regs_pkg::*;
@@ -71,6 +72,8 @@ module af_regs
 
   localparam int unsigned NUM_EVENT_COUNTERS = unsigned'(CNT_LOOKUPS) + 1;
   localparam int unsigned NUM_FLAGS = 6;
+  localparam int unsigned MSG_W = $clog2(NUM_MSG_TMPL);
+  localparam int unsigned GROUP_W = $clog2(NUM_GROUPS);
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
@@ -162,6 +165,8 @@ module af_regs
 
   // write channel
   logic write_fire;
+  reg_sel_t accept_sel;
+  logic write_land;
   reg_sel_t write_sel;
   logic [INDEX_W-1:0] write_index;
   logic [DATA_W-1:0] wdata;
@@ -174,6 +179,11 @@ module af_regs
   // read channel
   logic read_fire;
   reg_sel_t read_sel;
+  logic [ADDR_W-1:2] read_addr;
+  logic [1:0] read_slot;
+  logic [MSG_W-1:0] read_msg;
+  logic [GROUP_W-1:0] read_group;
+  logic [INDEX_W-1:0] read_entry;
   logic [DATA_W-1:0] read_word;
   logic rvalid_q;
   logic [1:0] rresp_q;
@@ -193,7 +203,9 @@ module af_regs
 
   // handshakes; ready stays low in reset although every register is held there anyway
   assign write_fire = s_axil_awvalid && s_axil_wvalid && !bvalid_q;
-  assign read_fire = s_axil_arvalid && !rvalid_q;
+  // A read waits out the cycle in which a write lands, so that it cannot return the old value
+  // once bvalid is up.
+  assign read_fire = s_axil_arvalid && !rvalid_q && !write_land;
   assign s_axil_awready = write_fire && rst_n;
   assign s_axil_wready = write_fire && rst_n;
   assign s_axil_arready = read_fire && rst_n;
@@ -204,12 +216,35 @@ module af_regs
   assign s_axil_rdata = rdata_q;
   assign read_payload = {rresp_q, rdata_q};
 
-  assign unused_addr_bits = ^{s_axil_awaddr[1:0], s_axil_araddr[1:0]};
-  assign write_sel = decode(s_axil_awaddr[ADDR_W-1:2]);
+  assign unused_addr_bits = ^{s_axil_awaddr[1:0], s_axil_araddr[1:0], read_sel.index};
+  assign accept_sel = decode(s_axil_awaddr[ADDR_W-1:2]);
   assign write_index = write_sel.index;
-  assign wdata = s_axil_wdata;
-  assign wstrb = s_axil_wstrb;
-  assign read_sel = decode(s_axil_araddr[ADDR_W-1:2]);
+  assign read_addr = s_axil_araddr[ADDR_W-1:2];
+  assign read_sel = decode(read_addr);
+
+  // The read muxes take their indices straight from the address, so that they run alongside the
+  // decode and only the final pick waits for it.
+  assign read_slot = read_addr[3:2];
+  assign read_msg = read_addr[3+:MSG_W];
+  assign read_group = read_addr[3+:GROUP_W];
+  assign read_entry = read_addr[2+:INDEX_W];
+
+  // accepted write, applied in the next cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_land <= 1'b0;
+      write_sel  <= '0;
+      wdata      <= '0;
+      wstrb      <= '0;
+    end else begin
+      write_land <= write_fire;
+      if (write_fire) begin
+        write_sel <= accept_sel;
+        wdata     <= s_axil_wdata;
+        wstrb     <= s_axil_wstrb;
+      end
+    end
+  end
 
   // mode and length checks
   assign ctrl_merged = wstrb[0] ? wdata[3:0] : {ctrl_host_tx_en, ctrl_mode, ctrl_enable};
@@ -244,7 +279,7 @@ module af_regs
       bresp_q  <= RESP_OKAY;
     end else if (write_fire) begin
       bvalid_q <= 1'b1;
-      bresp_q  <= (write_sel.kind == REG_NONE) ? RESP_SLVERR : RESP_OKAY;
+      bresp_q  <= (accept_sel.kind == REG_NONE) ? RESP_SLVERR : RESP_OKAY;
     end else if (s_axil_bready) begin
       bvalid_q <= 1'b0;
     end
@@ -262,7 +297,7 @@ module af_regs
       am_interval     <= AM_INTERVAL_RESET;
       am_bip_pos      <= AM_BIP_POS_RESET;
       am_marker       <= AM_MARKER_RESET;
-    end else if (write_fire) begin
+    end else if (write_land) begin
       case (write_sel.kind)
         REG_CTRL: begin
           ctrl_enable     <= ctrl_merged[0];
@@ -320,7 +355,7 @@ module af_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flags <= '0;
-    end else if (write_fire) begin
+    end else if (write_land) begin
       case (write_sel.kind)
         REG_FLAGS: begin
           if (wstrb[0]) begin
@@ -372,7 +407,7 @@ module af_regs
       mt_instr_off <= '0;
       mt_price_off <= '0;
       mt_qty_off   <= '0;
-    end else if (write_fire) begin
+    end else if (write_land) begin
       if ((write_sel.kind == REG_MT_TYPE) && !mt_type_refused) begin
         mt_enable[write_index[2:0]] <= mt_enable_written;
         if (wstrb[0]) begin
@@ -393,7 +428,7 @@ module af_regs
       group_addr   <= '0;
       group_port   <= '0;
       group_enable <= '0;
-    end else if (write_fire) begin
+    end else if (write_land) begin
       if (write_sel.kind == REG_GROUP_ADDR) begin
         group_addr[write_index] <= merge(group_addr[write_index], wdata, wstrb);
       end
@@ -415,11 +450,13 @@ module af_regs
   ) u_tmpl (
       .clk         (clk),
       .rst_n       (rst_n),
-      .write       (write_fire),
+      .write       (write_land),
       .write_sel   (write_sel),
       .wdata       (wdata),
       .wstrb       (wstrb),
-      .read_sel    (read_sel),
+      .read_kind   (read_sel.kind),
+      .read_tmpl   (read_addr[5+:TMPL_W]),
+      .read_slot   (read_slot),
       .read_word   (tmpl_word),
       .desc_refused(desc_refused),
       .ram_refused (ram_refused),
@@ -446,12 +483,13 @@ module af_regs
     end
   end
 
-  // counter clear, sent one cycle after the write to the counters and the feed framer alike
+  // Counter clear, decoded at the accept so that the pulse comes in the landing cycle, to the
+  // counters and the feed framer alike.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cnt_clear_q <= 1'b0;
     end else begin
-      cnt_clear_q <= write_fire && (write_sel.kind == REG_CMD) && wdata[0];
+      cnt_clear_q <= write_fire && (accept_sel.kind == REG_CMD) && s_axil_wdata[0];
     end
   end
 
@@ -491,9 +529,9 @@ module af_regs
       end
       REG_FLAGS:        read_word = DATA_W'(flags);
       REG_MARGIN: begin
-        case (read_sel.index[1:0])
-          2'd0: read_word = DATA_W'(margin[0]);
-          2'd1: read_word = DATA_W'(margin[1]);
+        case (read_slot)
+          2'd2: read_word = DATA_W'(margin[0]);
+          2'd3: read_word = DATA_W'(margin[1]);
           default: read_word = DATA_W'(margin[2]);
         endcase
       end
@@ -502,37 +540,30 @@ module af_regs
       REG_IP_ID:        read_word = DATA_W'(ip_id);
       REG_AM_INTERVAL:  read_word = DATA_W'(am_interval);
       REG_AM_BIP_POS:   read_word = DATA_W'(am_bip_pos);
-      REG_AM_MARKER:    read_word = DATA_W'(am_marker[read_sel.index[1:0]]);
-      REG_MT_TYPE: begin
-        read_word = {mt_enable[read_sel.index[2:0]], 23'd0, mt_type[read_sel.index[2:0]]};
-      end
+      REG_AM_MARKER:    read_word = DATA_W'(am_marker[read_slot]);
+      REG_MT_TYPE:      read_word = {mt_enable[read_msg], 23'd0, mt_type[read_msg]};
       REG_MT_OFFSETS: begin
-        read_word = {
-          8'd0,
-          mt_qty_off[read_sel.index[2:0]],
-          mt_price_off[read_sel.index[2:0]],
-          mt_instr_off[read_sel.index[2:0]]
-        };
+        read_word = {8'd0, mt_qty_off[read_msg], mt_price_off[read_msg], mt_instr_off[read_msg]};
       end
-      REG_GROUP_ADDR:   read_word = group_addr[read_sel.index];
+      REG_GROUP_ADDR:   read_word = group_addr[read_group];
       REG_GROUP_PORT: begin
-        read_word = {group_enable[read_sel.index], 15'd0, group_port[read_sel.index]};
+        read_word = {group_enable[read_group], 15'd0, group_port[read_group]};
       end
       REG_COUNTER: begin
-        if (read_sel.index < INDEX_W'(NUM_EVENT_COUNTERS)) begin
-          read_word = counter[read_sel.index];
+        if (read_entry < INDEX_W'(NUM_EVENT_COUNTERS)) begin
+          read_word = counter[read_entry];
         end
       end
       REG_LAT: begin
-        case (read_sel.index[1:0])
+        case (read_slot)
           2'd0: read_word = lat_last;
           2'd1: read_word = lat_min;
           2'd2: read_word = lat_max;
           default: read_word = lat_count;
         endcase
       end
-      REG_SEQ_EXPECTED: read_word = seq_expected[read_sel.index];
-      REG_SEQ_VALID:    read_word = read_sel.index[0] ? seq_valid[63:32] : seq_valid[31:0];
+      REG_SEQ_EXPECTED: read_word = seq_expected[read_entry];
+      REG_SEQ_VALID:    read_word = read_addr[2] ? seq_valid[63:32] : seq_valid[31:0];
       default:          read_word = tmpl_word;
     endcase
   end
@@ -622,6 +653,18 @@ module af_regs
   a_read_response :
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_arready |=> s_axil_rvalid)
   else $error("af_regs: no read data after an accept");
+
+  a_write_lands :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_awready |=> write_land)
+  else $error("af_regs: accepted write not applied in the next cycle");
+
+  a_land_with_response :
+  assert property (@(posedge clk) disable iff (!rst_n) write_land |-> s_axil_bvalid)
+  else $error("af_regs: write applied without its response");
+
+  a_no_read_at_land :
+  assert property (@(posedge clk) disable iff (!rst_n) write_land |-> !s_axil_arready)
+  else $error("af_regs: read accepted while a write lands");
 
   a_clear_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) cnt_clear |=> !cnt_clear)

@@ -1,7 +1,8 @@
 // Order template descriptors, client sequence numbers, and the staging registers behind the
 // template RAM and trigger table commands. A write to a busy template, and a command or staging
 // write while a command is under way, is refused here and reported to the flag register in the
-// same cycle.
+// same cycle. Commands are driven straight from the registered write in the cycle in which it
+// lands, so that a command still reaches its unit one cycle after the accept.
 module af_regs_tmpl
   import af_pkg::*;
   import af_regs_pkg::*;
@@ -16,18 +17,20 @@ module af_regs_tmpl
     input logic rst_n,
 
     // register access
-    input  logic                  write,
-    input  reg_sel_t              write_sel,
-    input  logic     [DATA_W-1:0] wdata,
-    input  logic     [STRB_W-1:0] wstrb,
-    input  reg_sel_t              read_sel,
-    output logic     [DATA_W-1:0] read_word,
-    output logic                  desc_refused,
-    output logic                  ram_refused,
-    output logic                  tr_refused,
-    output logic                  tt_refused,
-    output logic                  tr_busy,
-    output logic                  tt_busy,
+    input  logic                   write,
+    input  reg_sel_t               write_sel,
+    input  logic      [DATA_W-1:0] wdata,
+    input  logic      [STRB_W-1:0] wstrb,
+    input  reg_kind_t              read_kind,
+    input  logic      [TMPL_W-1:0] read_tmpl,
+    input  logic      [       1:0] read_slot,
+    output logic      [DATA_W-1:0] read_word,
+    output logic                   desc_refused,
+    output logic                   ram_refused,
+    output logic                   tr_refused,
+    output logic                   tt_refused,
+    output logic                   tr_busy,
+    output logic                   tt_busy,
 
     // templates
     output desc_t [NUM_TMPL-1:0]       desc,
@@ -50,7 +53,6 @@ module af_regs_tmpl
   localparam words_t TT_WORDS_MASK = words_t'({TT_DATA3_MASK, {(3 * DATA_W) {1'b1}}});
 
   logic [TMPL_W-1:0] td_index;
-  logic [TMPL_W-1:0] read_tmpl;
   logic td_busy;
   logic [TD_LEN_W-1:0] td_length_written;
   logic td_ctrl_refused;
@@ -65,8 +67,9 @@ module af_regs_tmpl
   logic tt_read;
   words_t tt_rdata;
   logic tt_rarm;
-  tt_cmd_t tt_cmd_q;
-  tram_cmd_t tram_cmd_q;
+  logic [TMPL_W-1:0] tr_target;
+  logic tr_start;
+  logic tt_start;
   logic td_write_pending;
 
   // descriptor checks
@@ -78,7 +81,7 @@ module af_regs_tmpl
   };
   // The framer may hold a template RAM write back behind order reads, so a template cannot be
   // enabled until its pending write has landed, or an order could read a half-written image.
-  assign td_write_pending = tr_busy && tram_cmd_q.write && (tram_cmd_q.tmpl == td_index);
+  assign td_write_pending = tr_busy && !tr_read && (tr_target == td_index);
   assign td_ctrl_refused = ((td_length_written != desc[td_index].length)
       && (td_busy || (td_length_written < TD_LENGTH_MIN) || (td_length_written > TD_LENGTH_MAX)))
       || (td_write_pending && wstrb[0] && wdata[0]);
@@ -88,6 +91,9 @@ module af_regs_tmpl
   assign tr_tmpl_busy = desc[tr_tmpl].enable || (tmpl_in_use[tr_tmpl] != '0);
   assign tt_op = af_tt_op_e'(wdata[18:16]);
   assign tt_op_valid = (tt_op >= TT_WRITE_ARM) && (tt_op <= TT_READ);
+  assign tr_start = write && (write_sel.kind == REG_TR_CMD) && !tr_busy
+      && !(wdata[8] && tr_tmpl_busy);
+  assign tt_start = write && (write_sel.kind == REG_TT_CMD) && !tt_busy && tt_op_valid;
 
   // refusals for the flag register
   always_comb begin
@@ -185,33 +191,35 @@ module af_regs_tmpl
   // template RAM staging and command
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tr_data    <= '0;
-      tr_busy    <= 1'b0;
-      tr_read    <= 1'b0;
-      tram_cmd_q <= '0;
+      tr_data   <= '0;
+      tr_busy   <= 1'b0;
+      tr_read   <= 1'b0;
+      tr_target <= '0;
     end else begin
-      tram_cmd_q.valid <= 1'b0;
       if (tr_busy && tram_rsp.done) begin
         tr_busy <= 1'b0;
         if (tr_read) begin
           tr_data <= words_t'(tram_rsp.data);
         end
       end
-      if (write && !tr_busy) begin
-        if (write_sel.kind == REG_TR_DATA) begin
-          tr_data[write_sel.index[1:0]] <= merge(tr_data[write_sel.index[1:0]], wdata, wstrb);
-        end
-        if ((write_sel.kind == REG_TR_CMD) && !(wdata[8] && tr_tmpl_busy)) begin
-          tr_busy          <= 1'b1;
-          tr_read          <= !wdata[8];
-          tram_cmd_q.valid <= 1'b1;
-          tram_cmd_q.write <= wdata[8];
-          tram_cmd_q.tmpl  <= tr_tmpl;
-          tram_cmd_q.line  <= wdata[3:0];
-          tram_cmd_q.data  <= 128'(tr_data);
-        end
+      if (write && !tr_busy && (write_sel.kind == REG_TR_DATA)) begin
+        tr_data[write_sel.index[1:0]] <= merge(tr_data[write_sel.index[1:0]], wdata, wstrb);
+      end
+      if (tr_start) begin
+        tr_busy   <= 1'b1;
+        tr_read   <= !wdata[8];
+        tr_target <= tr_tmpl;
       end
     end
+  end
+
+  always_comb begin
+    tram_cmd       = '0;
+    tram_cmd.valid = tr_start;
+    tram_cmd.write = wdata[8];
+    tram_cmd.tmpl  = tr_tmpl;
+    tram_cmd.line  = wdata[3:0];
+    tram_cmd.data  = 128'(tr_data);
   end
 
   // trigger table staging and command
@@ -222,9 +230,7 @@ module af_regs_tmpl
       tt_read  <= 1'b0;
       tt_rdata <= '0;
       tt_rarm  <= 1'b0;
-      tt_cmd_q <= '0;
     end else begin
-      tt_cmd_q.valid <= 1'b0;
       if (tt_busy && tt_rsp.done) begin
         tt_busy <= 1'b0;
         if (tt_read) begin
@@ -232,33 +238,30 @@ module af_regs_tmpl
           tt_rarm  <= tt_rsp.arm;
         end
       end
-      if (write && !tt_busy) begin
-        if (write_sel.kind == REG_TT_DATA) begin
-          tt_data[write_sel.index[1:0]] <= merge(tt_data[write_sel.index[1:0]], wdata, wstrb) &
-              ((write_sel.index[1:0] == 2'd3) ? TT_DATA3_MASK : '1);
-        end
-        if ((write_sel.kind == REG_TT_CMD) && tt_op_valid) begin
-          tt_busy        <= 1'b1;
-          tt_read        <= (tt_op == TT_READ);
-          tt_cmd_q.valid <= 1'b1;
-          tt_cmd_q.op    <= tt_op;
-          tt_cmd_q.set   <= wdata[SET_W-1:0];
-          tt_cmd_q.way   <= wdata[12+:WAY_W];
-          tt_cmd_q.entry <= af_entry_t'(tt_data);
-        end
+      if (write && !tt_busy && (write_sel.kind == REG_TT_DATA)) begin
+        tt_data[write_sel.index[1:0]] <= merge(tt_data[write_sel.index[1:0]], wdata, wstrb) &
+            ((write_sel.index[1:0] == 2'd3) ? TT_DATA3_MASK : '1);
+      end
+      if (tt_start) begin
+        tt_busy <= 1'b1;
+        tt_read <= (tt_op == TT_READ);
       end
     end
   end
 
-  assign tt_cmd = tt_cmd_q;
-  assign tram_cmd = tram_cmd_q;
+  always_comb begin
+    tt_cmd       = '0;
+    tt_cmd.valid = tt_start;
+    tt_cmd.op    = tt_op;
+    tt_cmd.set   = wdata[SET_W-1:0];
+    tt_cmd.way   = wdata[12+:WAY_W];
+    tt_cmd.entry = af_entry_t'(tt_data);
+  end
 
   // read words of this block, zero for every other register
-  assign read_tmpl = read_sel.index[TMPL_W-1:0];
-
   always_comb begin
     read_word = '0;
-    case (read_sel.kind)
+    case (read_kind)
       REG_TD_CTRL: begin
         read_word = {7'd0, desc[read_tmpl].length, 15'd0, desc[read_tmpl].enable};
       end
@@ -283,9 +286,9 @@ module af_regs_tmpl
       end
       REG_TD_SEQ: read_word = tmpl_seq[read_tmpl];
       REG_TD_STATUS: read_word = DATA_W'(tmpl_in_use[read_tmpl]);
-      REG_TR_DATA: read_word = tr_data[read_sel.index[1:0]];
-      REG_TT_DATA: read_word = tt_data[read_sel.index[1:0]];
-      REG_TT_RDATA: read_word = tt_rdata[read_sel.index[1:0]];
+      REG_TR_DATA: read_word = tr_data[read_slot];
+      REG_TT_DATA: read_word = tt_data[read_slot];
+      REG_TT_RDATA: read_word = tt_rdata[read_slot];
       REG_TT_RARM: read_word = DATA_W'(tt_rarm);
       default: read_word = '0;
     endcase
@@ -301,12 +304,12 @@ module af_regs_tmpl
   else $error("af_regs_tmpl: template RAM command longer than one cycle");
 
   a_tt_cmd_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) tt_cmd.valid |-> tt_busy)
-  else $error("af_regs_tmpl: table command without busy");
+  assert property (@(posedge clk) disable iff (!rst_n) tt_cmd.valid |-> !tt_busy ##1 tt_busy)
+  else $error("af_regs_tmpl: table command while busy, or busy not set after it");
 
   a_tram_cmd_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) tram_cmd.valid |-> tr_busy)
-  else $error("af_regs_tmpl: template RAM command without busy");
+  assert property (@(posedge clk) disable iff (!rst_n) tram_cmd.valid |-> !tr_busy ##1 tr_busy)
+  else $error("af_regs_tmpl: template RAM command while busy, or busy not set after it");
 
   // held descriptor lengths stay legal
   for (genvar tmpl = 0; tmpl < NUM_TMPL; tmpl++) begin : g_length_check

@@ -156,6 +156,7 @@ module af_tb_top;
   int seed;
   int unsigned watchdog_cycles;
   bit in_reset = 1;
+  int unsigned blocks_since_reset[4];
   bit checks_on;
   int unsigned reset_edges;
   real copy_stall;
@@ -182,6 +183,9 @@ module af_tb_top;
   // register slave
   bit [15:0] read_addr_pending[$];
   bit write_wait_b;
+  bit [15:0] write_addr_held;
+  bit [31:0] write_data_held;
+  bit [3:0] write_strb_held;
   bit read_wait_r;
   int unsigned bresp_seen;
   int unsigned rresp_seen;
@@ -395,6 +399,10 @@ module af_tb_top;
     // register writes and reads
     if (!in_reset) begin
       if (write_wait_b && !s_axil_bvalid) fail("bvalid did not rise in the cycle after the write");
+      // a write takes effect at the end of the cycle in which bvalid rises, so the model hears of it then
+`ifndef AF_TB_NO_MODEL
+      if (write_wait_b) afm_reg_write(write_addr_held, write_data_held, write_strb_held);
+`endif
       write_wait_b = 0;
       if (s_axil_bvalid && s_axil_bready) begin
         bresp_seen = s_axil_bresp;
@@ -404,9 +412,9 @@ module af_tb_top;
         fail("awready and wready differ");
       end
       if (s_axil_awvalid && s_axil_awready && s_axil_wvalid && s_axil_wready) begin
-`ifndef AF_TB_NO_MODEL
-        afm_reg_write(s_axil_awaddr, s_axil_wdata, s_axil_wstrb);
-`endif
+        write_addr_held = s_axil_awaddr;
+        write_data_held = s_axil_wdata;
+        write_strb_held = s_axil_wstrb;
         write_wait_b = 1;
         write_accepts++;
         write_accept_cycle = cycle;
@@ -479,6 +487,18 @@ module af_tb_top;
     end
 
     if (!in_reset && mode != 2 && rx_slip[3:1] != 0) fail("rx_slip on an unused lane");
+
+    // a slip answers an invalid header, so none can come before a block has arrived since reset
+    for (int lane = 0; lane < 4; lane++) begin
+      if (in_reset) begin
+        blocks_since_reset[lane] = 0;
+      end else begin
+        if (rx_slip[lane] && blocks_since_reset[lane] == 0) begin
+          fail($sformatf("rx_slip on lane %0d before any block since reset", lane));
+        end
+        if (rx_valid[lane]) blocks_since_reset[lane]++;
+      end
+    end
 
     // TX lanes
     for (int lane = 0; lane < 4 && checks_on; lane++) begin
