@@ -24,9 +24,16 @@ while IFS=$'\t' read -r id _ file line klass old new test; do
   (cd "$root" && tar cf - Makefile tools rtl dv sw) | (cd "$copy" && tar xf -)
   actual=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')
   if [ "$actual" != "$old" ]; then
-    echo "ERROR    m$id $file:$line no longer holds the drawn text"
-    errors=$((errors + 1))
-    continue
+    # edits elsewhere in the file move lines, so take the drawn text where it now stands if it
+    # is there exactly once
+    moved=$(awk -v old="$old" '{text = $0; gsub(/^[ \t]+|[ \t]+$/, "", text)} text == old {print NR}' \
+      "$copy/$file")
+    if [ "$(wc -w <<<"$moved")" -ne 1 ]; then
+      echo "ERROR    m$id $file:$line no longer holds the drawn text"
+      errors=$((errors + 1))
+      continue
+    fi
+    line=$moved
   fi
   python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
 import sys
