@@ -304,7 +304,8 @@ module af_order_queue
       chk_state_q <= state_q;
       for (int unsigned entry = 0; entry < QUEUE_DEPTH; entry++) begin
         chk_final_q[entry] <= held_q[entry] && !fire_mask[entry]
-            && ((state_q[entry] == VS_PASS) || (state_q[entry] == VS_FAIL));
+            && ((state_q[entry] == VS_PASS) || (state_q[entry] == VS_FAIL))
+            && (cfg.enable || started_q[entry]);
       end
     end
   end
