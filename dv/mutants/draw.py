@@ -49,6 +49,9 @@ def candidate_lines(path):
                 continue
             if stripped.startswith(("import", "parameter", "localparam", "module", "typedef")):
                 continue
+            # an inverted asynchronous reset test is not synthesizable, so it never builds
+            if "rst_n" in stripped:
+                continue
             for klass, ops in (("control", CONTROL_OPS), ("data", DATA_OPS)):
                 for old, new in ops:
                     if old in stripped:
