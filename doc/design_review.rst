@@ -33,8 +33,8 @@ covers it. A row whose test has not landed says so.
        closing on link loss, disable and maximum length, exactly one verdict per ID, and a pending
        entry forced to fail when its ID is reallocated.
      - ``test-top-corner-10g`` and ``-25g`` (corrupted terminate followed by idles),
-       ``test-top-kill-10g`` and ``-25g`` (disable with an order waiting). The formal kill proof is
-       not written yet.
+       ``test-top-kill-10g`` and ``-25g`` (disable with an order waiting), and ``formal-commit``
+       (full-size frame IDs with every wrap collision left free).
    * - 3
      - An order on template 5 waited behind another. The host disabled template 5 and rewrote a
        line and the price offset, and the order left built from a mixed image with a good FCS.
@@ -57,8 +57,9 @@ covers it. A row whose test has not landed says so.
      - High
      - The queue entry holds the order's state until its last block has been sent, and the commit
        stage reads it there.
-     - Only random top-level traffic (``test-top-random-10g`` and ``-25g``) reaches these cycles.
-       No directed test of the exact cycles has landed yet.
+     - ``formal-commit`` proves, with any broadcast timing, that an order leaves with a good
+       terminate only if its entry held pass at its commit block, a same-cycle broadcast included.
+       Random top-level traffic (``test-top-random-10g`` and ``-25g``) also reaches these cycles.
    * - 6
      - 40G latency came to 17 or 18 cycles once deskew read-out and a TX marker round were counted.
      - High
