@@ -24,11 +24,14 @@ while IFS=$'\t' read -r id _ file line klass old new test; do
   (cd "$root" && tar cf - Makefile tools rtl dv sw) | (cd "$copy" && tar xf -)
   actual=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')
   if [ "$actual" != "$old" ]; then
-    # edits elsewhere in the file move lines, so take the drawn text where it now stands if it
-    # is there exactly once
-    moved=$(awk -v old="$old" '{text = $0; gsub(/^[ \t]+|[ \t]+$/, "", text)} text == old {print NR}' \
-      "$copy/$file")
-    if [ "$(wc -w <<<"$moved")" -ne 1 ]; then
+    # edits elsewhere in the file move lines, so take the drawn text where it now stands, the
+    # nearest occurrence to the drawn line
+    moved=$(awk -v old="$old" -v drawn="$line" '
+      {text = $0; gsub(/^[ \t]+|[ \t]+$/, "", text)}
+      text == old {distance = NR - drawn; if (distance < 0) distance = -distance;
+                   if (best == "" || distance < best) {best = distance; found = NR}}
+      END {if (found != "") print found}' "$copy/$file")
+    if [ -z "$moved" ]; then
       echo "ERROR    m$id $file:$line no longer holds the drawn text"
       errors=$((errors + 1))
       continue
