@@ -112,7 +112,8 @@ Units pass structs from ``af_pkg`` as type parameters, and take the one configur
      - Frame ID of the open frame and the bytes still to come through its FCS.
    * - ``af_walk_t``
      - parser to feed framer
-     - Beat with message positions, one stage ahead of extraction.
+     - Beat with message positions and the matched message template of each, one stage ahead of
+       extraction.
    * - ``af_lookup_t``
      - feed framer to table
      - Set, instrument, price, quantity, frame ID, stamp. Combinational in the extract stage so
@@ -211,7 +212,8 @@ Clause 49:
   ``SEQUENCE``.
 * Lock loss on lane 0, loss of signal, or clearing ``ENABLE`` closes an open frame with an error.
 * A frame that reaches ``MAX_FRAME`` bytes while more bytes follow is closed at exactly
-  ``MAX_FRAME`` bytes and fails as a giant. The bytes up to the next start are ignored.
+  ``MAX_FRAME`` bytes and fails as a giant. The bytes up to the next start are ignored. Each frame
+  uses the ``MAX_FRAME`` value in force when it opened.
 * A start whose frame closes before its first byte has arrived opens nothing, so a terminate
   directly after a start opens nothing.
 * Lock state travels with each block: the block that completes block lock is not decoded, and the
@@ -313,7 +315,8 @@ least 16 bytes after the last field of the one before, and at most one lookup co
 Sequence tracking
 ~~~~~~~~~~~~~~~~~
 
-Sequence tracking only observes and never stops a trigger. When a feed frame with a valid header
+Sequence tracking only observes and never stops a trigger. It updates a channel two cycles after
+the pass broadcast. When a feed frame with a valid header
 gets a pass verdict, its channel's expected number *X* is compared with the frame's sequence
 number *S* by the signed 32-bit difference *d* = *S* - *X*. On a channel's first passed frame after
 reset or clear, *X* is set to *S* + count and nothing is counted. Otherwise *d* > 0 counts in

@@ -1,7 +1,7 @@
 // Feed framer: packet header, sequence tracking, message template match and field extraction
 //
-// The walk gives each message's start, length and type in the beat that holds its type byte.
-// We match the type there and register the field positions, so the fields are gathered from the
+// The walk gives each message's start, length and matching template in the beat that holds its
+// type byte. We register the field positions there, so the fields are gathered from the
 // previous beat, the current beat and the bytes held so far, and the lookup leaves in the beat
 // that holds the last field byte. A feed frame's header is kept per frame ID until its verdict,
 // and only a pass moves the channel's expected sequence number.
@@ -74,6 +74,12 @@ module af_feed_framer
   end
 
   // message template match
+  logic [NUM_MSG_TMPL-1:0][OFF_W-1:0] tmpl_end;
+  logic [NUM_MSG_TMPL-1:0][OFF_W-1:0] tmpl_end_q;
+  logic [NUM_MSG_TMPL-1:0][OFF_W-1:0] tmpl_last_q;
+  logic [NUM_MSG_TMPL-1:0][7:0] tmpl_instr_q;
+  logic [NUM_MSG_TMPL-1:0][7:0] tmpl_price_q;
+  logic [NUM_MSG_TMPL-1:0][7:0] tmpl_qty_q;
   logic new_pend;
   len_t new_instr;
   len_t new_price;
@@ -82,6 +88,40 @@ module af_feed_framer
   logic overrun;
 
   always_comb begin
+    for (int m = 0; m < int'(NUM_MSG_TMPL); m++) begin
+      tmpl_end[m] = OFF_W'(cfg.msg_instr_off[m]) + OFF_W'(INSTR_BYTES);
+      if (OFF_W'(cfg.msg_price_off[m]) + OFF_W'(PRICE_BYTES) > tmpl_end[m]) begin
+        tmpl_end[m] = OFF_W'(cfg.msg_price_off[m]) + OFF_W'(PRICE_BYTES);
+      end
+      if (OFF_W'(cfg.msg_qty_off[m]) + OFF_W'(QTY_BYTES) > tmpl_end[m]) begin
+        tmpl_end[m] = OFF_W'(cfg.msg_qty_off[m]) + OFF_W'(QTY_BYTES);
+      end
+    end
+  end
+
+  // The templates are registered here, so a message meets the same configuration cycle as the
+  // type match that the walk made a cycle earlier.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tmpl_end_q   <= '0;
+      tmpl_last_q  <= '0;
+      tmpl_instr_q <= '0;
+      tmpl_price_q <= '0;
+      tmpl_qty_q   <= '0;
+    end else begin
+      for (int m = 0; m < int'(NUM_MSG_TMPL); m++) begin
+        tmpl_end_q[m]   <= tmpl_end[m];
+        tmpl_last_q[m]  <= tmpl_end[m] - 1'b1;
+        tmpl_instr_q[m] <= cfg.msg_instr_off[m];
+        tmpl_price_q[m] <= cfg.msg_price_off[m];
+        tmpl_qty_q[m]   <= cfg.msg_qty_off[m];
+      end
+    end
+  end
+
+  // The walk has already matched the type byte with the templates, so the pick comes straight
+  // from a register and each template's fit is checked beside it.
+  always_comb begin
     new_pend  = 1'b0;
     new_instr = '0;
     new_price = '0;
@@ -89,39 +129,39 @@ module af_feed_framer
     new_last  = '0;
     overrun   = 1'b0;
     for (int slot = 0; slot < int'(SLOTS_W); slot++) begin
-      logic hit;
+      logic [NUM_MSG_TMPL-1:0] pick;
+      logic [NUM_MSG_TMPL-1:0] fits;
+      logic taken;
       logic [7:0] instr_off;
       logic [7:0] price_off;
       logic [7:0] qty_off;
-      logic [OFF_W-1:0] fields_end;
-      hit = 1'b0;
+      logic [OFF_W-1:0] last_off;
+      pick  = walk.msg_pick[slot];
+      taken = pick != '0;
+      for (int m = 0; m < int'(NUM_MSG_TMPL); m++) begin
+        fits[m] = len_t'(tmpl_end_q[m]) <= walk.msg_len[slot];
+      end
       instr_off = '0;
       price_off = '0;
-      qty_off = '0;
-      for (int m = int'(NUM_MSG_TMPL) - 1; m >= 0; m--) begin
-        if (cfg.msg_en[m] && (cfg.msg_type[m] == walk.msg_type[slot])) begin
-          hit = 1'b1;
-          instr_off = cfg.msg_instr_off[m];
-          price_off = cfg.msg_price_off[m];
-          qty_off = cfg.msg_qty_off[m];
+      qty_off   = '0;
+      last_off  = '0;
+      for (int m = 0; m < int'(NUM_MSG_TMPL); m++) begin
+        if (pick[m]) begin
+          instr_off = instr_off | tmpl_instr_q[m];
+          price_off = price_off | tmpl_price_q[m];
+          qty_off   = qty_off | tmpl_qty_q[m];
+          last_off  = last_off | tmpl_last_q[m];
         end
       end
-      fields_end = OFF_W'(instr_off) + OFF_W'(INSTR_BYTES);
-      if (OFF_W'(price_off) + OFF_W'(PRICE_BYTES) > fields_end) begin
-        fields_end = OFF_W'(price_off) + OFF_W'(PRICE_BYTES);
-      end
-      if (OFF_W'(qty_off) + OFF_W'(QTY_BYTES) > fields_end) begin
-        fields_end = OFF_W'(qty_off) + OFF_W'(QTY_BYTES);
-      end
-      if (hdr_ok && walk.msg_valid[slot] && hit) begin
-        if (len_t'(fields_end) > walk.msg_len[slot]) begin
+      if (hdr_ok && walk.msg_valid[slot] && taken) begin
+        if ((pick & fits) == '0) begin
           overrun = 1'b1;
         end else begin
           new_pend  = 1'b1;
           new_instr = walk.msg_start[slot] + len_t'(instr_off);
           new_price = walk.msg_start[slot] + len_t'(price_off);
           new_qty   = walk.msg_start[slot] + len_t'(qty_off);
-          new_last  = walk.msg_start[slot] + len_t'(fields_end) - 1'b1;
+          new_last  = walk.msg_start[slot] + len_t'(last_off);
         end
       end
     end
@@ -261,14 +301,23 @@ module af_feed_framer
   logic [NUM_FIDS-1:0] held_valid_q;
   logic [NUM_FIDS-1:0][CHAN_W-1:0] held_chan_q;
   logic [NUM_FIDS-1:0][31:0] held_seq_q;
-  logic [NUM_FIDS-1:0][15:0] held_count_q;
+  logic [NUM_FIDS-1:0][31:0] held_next_q;
   logic [NUM_CHANNELS-1:0][31:0] expected_q;
   logic [NUM_CHANNELS-1:0] known_q;
 
+  logic next_pend_q;
+  logic [FID_W-1:0] next_fid_q;
+  logic [31:0] next_sum;
+
+  logic pass;
+  logic [31:0] pass_next;
+  logic pass_q;
+  logic [CHAN_W-1:0] pass_chan_q;
+  logic [31:0] pass_seq_q;
+  logic [31:0] pass_next_q;
+
   logic commit;
   logic [CHAN_W-1:0] commit_chan;
-  logic [31:0] commit_seq;
-  logic [31:0] commit_next;
   logic [31:0] commit_expected;
   logic [31:0] seq_diff;
   logic [31:0] next_diff;
@@ -276,14 +325,37 @@ module af_feed_framer
   logic seq_dup;
   logic seq_advance;
 
+  // The sequence number after the frame is added from the held header in the cycle after the
+  // header completes, and a pass in that cycle takes the sum directly.
   always_comb begin
-    commit = vbc.valid && vbc.pass && held_valid_q[vbc.fid] && !cnt_clear;
-    commit_chan = held_chan_q[vbc.fid];
-    commit_seq = held_seq_q[vbc.fid];
-    commit_next = commit_seq + 32'(held_count_q[vbc.fid]);
+    next_sum  = {hdr_q[7], hdr_q[6], hdr_q[5], hdr_q[4]} + 32'({hdr_q[3], hdr_q[2]});
+    pass      = vbc.valid && vbc.pass && held_valid_q[vbc.fid] && !cnt_clear;
+    pass_next = (next_pend_q && (next_fid_q == vbc.fid)) ? next_sum : held_next_q[vbc.fid];
+  end
+
+  // A pass reads its frame's header in its own cycle and meets the channel state in the next, so
+  // the two selects are not in series. The channel state is read and written in that one cycle,
+  // so passes in back-to-back cycles need no bypass.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_q <= 1'b0;
+      pass_chan_q <= '0;
+      pass_seq_q <= '0;
+      pass_next_q <= '0;
+    end else begin
+      pass_q <= pass;
+      pass_chan_q <= held_chan_q[vbc.fid];
+      pass_seq_q <= held_seq_q[vbc.fid];
+      pass_next_q <= pass_next;
+    end
+  end
+
+  always_comb begin
+    commit = pass_q;
+    commit_chan = pass_chan_q;
     commit_expected = expected_q[commit_chan];
-    seq_diff = commit_seq - commit_expected;
-    next_diff = commit_next - commit_expected;
+    seq_diff = pass_seq_q - commit_expected;
+    next_diff = pass_next_q - commit_expected;
     seq_gap = commit && known_q[commit_chan] && !seq_diff[31] && (seq_diff != '0);
     seq_dup = commit && known_q[commit_chan] && seq_diff[31];
     seq_advance = !known_q[commit_chan] || (!next_diff[31] && (next_diff != '0));
@@ -294,9 +366,16 @@ module af_feed_framer
       held_valid_q <= '0;
       held_chan_q  <= '0;
       held_seq_q   <= '0;
-      held_count_q <= '0;
+      held_next_q  <= '0;
+      next_pend_q  <= 1'b0;
+      next_fid_q   <= '0;
     end else begin
-      if (commit) begin
+      next_pend_q <= hdr_done;
+      next_fid_q  <= walk.fid;
+      if (next_pend_q) begin
+        held_next_q[next_fid_q] <= next_sum;
+      end
+      if (pass) begin
         held_valid_q[vbc.fid] <= 1'b0;
       end
       if (walk.valid && walk.sof) begin
@@ -305,7 +384,6 @@ module af_feed_framer
         held_valid_q[walk.fid] <= 1'b1;
         held_chan_q[walk.fid]  <= CHAN_W'(hdr[0]);
         held_seq_q[walk.fid]   <= {hdr[7], hdr[6], hdr[5], hdr[4]};
-        held_count_q[walk.fid] <= {hdr[3], hdr[2]};
       end
     end
   end
@@ -320,7 +398,7 @@ module af_feed_framer
     end else if (commit) begin
       known_q[commit_chan] <= 1'b1;
       if (seq_advance) begin
-        expected_q[commit_chan] <= commit_next;
+        expected_q[commit_chan] <= pass_next_q;
       end
     end
   end

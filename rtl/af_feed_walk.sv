@@ -4,36 +4,42 @@
 // whose type byte is in the beat is given out with its start and length. A length split over two
 // beats keeps its low byte, and a type byte that falls in a later beat than its length waits
 // there. A short length, or a message or length field that runs past the payload end, stops the
-// walk for the rest of the frame.
+// walk for the rest of the frame. The first step is worked out for every lane at once against
+// registered positions, so the beat's data meets only adds, compares and one pick.
 module af_feed_walk
   import af_pkg::*;
 #(
     // length prefixes read per beat: 1 for 8-byte beats, 2 for 16-byte beats
     parameter int unsigned STEPS = 1
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  logic                               act,
-    input  logic                               sof,
-    input  logic                               on,
-    input  logic [       LEN_W-1:0]            pay_len,
-    input  logic [       LEN_W-1:0]            offset,
-    input  logic [  BEAT_BYTES-1:0]            keep,
-    input  logic [  BEAT_BYTES-1:0][      7:0] data,
-    output logic [BEAT_BYTES/8-1:0]            msg_valid,
-    output logic [BEAT_BYTES/8-1:0][LEN_W-1:0] msg_start,
-    output logic [BEAT_BYTES/8-1:0][LEN_W-1:0] msg_len,
-    output logic [BEAT_BYTES/8-1:0][      7:0] msg_type,
-    output logic                               msg_short,
-    output logic                               msg_trunc
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic                                          act,
+    input  logic                                          sof,
+    input  logic                                          on,
+    input  logic [           LEN_W-1:0]                   pay_len,
+    input  logic [           LEN_W-1:0]                   offset,
+    input  logic [$clog2(BEAT_BYTES):0]                   beat_bytes,
+    input  logic [      BEAT_BYTES-1:0]                   keep,
+    input  logic [      BEAT_BYTES-1:0][             7:0] data,
+    input  logic [    NUM_MSG_TMPL-1:0]                   tmpl_en,
+    input  logic [    NUM_MSG_TMPL-1:0][             7:0] tmpl_type,
+    output logic [    BEAT_BYTES/8-1:0]                   msg_valid,
+    output logic [    BEAT_BYTES/8-1:0][       LEN_W-1:0] msg_start,
+    output logic [    BEAT_BYTES/8-1:0][       LEN_W-1:0] msg_len,
+    output logic [    BEAT_BYTES/8-1:0][NUM_MSG_TMPL-1:0] msg_pick,
+    output logic                                          msg_short,
+    output logic                                          msg_trunc
 );
 
   localparam int unsigned IDX_W = $clog2(BEAT_BYTES);
   localparam int unsigned MSG_SLOTS = BEAT_BYTES / 8;
   localparam int unsigned FEED_HDR = 8;
   localparam int unsigned MSG_MIN = 8;
+  localparam int unsigned ROOM_W = LEN_W + 1;
 
   typedef logic [LEN_W-1:0] len_t;
+  typedef logic [ROOM_W-1:0] room_t;
 
   function automatic logic byte_here(input len_t rel, input logic [BEAT_BYTES-1:0] keep_bits);
     return (rel < len_t'(BEAT_BYTES)) && keep_bits[rel[IDX_W-1:0]];
@@ -44,15 +50,51 @@ module af_feed_walk
     return bytes[index];
   endfunction
 
+  // the length runs past the payload end, with a negative room when the start is already past it
+  function automatic logic runs_over(input logic [15:0] length, input room_t room);
+    return room[ROOM_W-1] || (length > 16'(room[LEN_W-1:0]));
+  endfunction
+
+  // Position of the next start after a length read in the beat, or BEAT_BYTES when it is past the
+  // beat. A length is only read with its start in [-1, BEAT_BYTES - 2], so a narrow add suffices.
+  function automatic len_t skip(input logic [IDX_W:0] rel, input logic [15:0] length);
+    logic [IDX_W+2:0] sum;
+    sum = {{2{rel[IDX_W]}}, rel} + (IDX_W + 3)'(length[IDX_W:0]);
+    if ((length[15:IDX_W+1] != '0) || (sum >= (IDX_W + 3)'(BEAT_BYTES))) begin
+      return len_t'(BEAT_BYTES);
+    end
+    return len_t'(sum[IDX_W-1:0]);
+  endfunction
+
+  // the lowest enabled template of this type, matched on the type byte before the walk decides
+  function automatic logic [NUM_MSG_TMPL-1:0] pick_of(input logic [7:0] type_byte);
+    logic taken;
+    logic hit;
+    taken = 1'b0;
+    for (int m = 0; m < int'(NUM_MSG_TMPL); m++) begin
+      hit = tmpl_en[m] && (tmpl_type[m] == type_byte);
+      pick_of[m] = hit && !taken;
+      taken = taken || hit;
+    end
+  endfunction
+
   logic started_q;
   logic active_q;
   len_t next_q;
+  len_t rel_q;
   logic have_lo_q;
   logic [7:0] lo_q;
   logic ptype_q;
   len_t pstart_q;
   len_t plen_q;
+  len_t pay_len_q;
+  room_t room_q;
 
+  logic first;
+  logic run_start;
+  len_t bound;
+  len_t start_next;
+  len_t start_rel;
   logic active_d;
   len_t next_d;
   logic have_lo_d;
@@ -60,20 +102,111 @@ module af_feed_walk
   logic ptype_d;
   len_t pstart_d;
   len_t plen_d;
+  len_t rel_d;
+  room_t room_d;
   logic overflow;
+
+  // With 8-byte beats the first length prefix is always at least one beat after the UDP length,
+  // so a single-step walk does nothing in its first beat and then works from its own registers
+  // alone. This keeps the UDP length bytes and the start select off the walk path.
+  always_comb begin
+    first = !started_q;
+    if (STEPS == 1) begin
+      run_start = act && !sof && started_q && active_q;
+      bound = pay_len_q;
+      start_next = next_q;
+      start_rel = rel_q;
+    end else begin
+      run_start = act && !sof && (first ? on : active_q);
+      bound = first ? pay_len : pay_len_q;
+      start_next = first ? len_t'(FEED_HDR) : next_q;
+      start_rel = first ? (len_t'(FEED_HDR) - offset) : rel_q;
+    end
+  end
+
+  // The first step is worked out for every lane that can hold its length's high byte, and the
+  // registered position picks one lane. The adds and compares then start from the beat data
+  // rather than from a byte mux, and the position only drives the pick.
+  logic [BEAT_BYTES-1:0] first_hot;
+  logic [BEAT_BYTES-1:0][15:0] cand_len;
+  logic [BEAT_BYTES-1:0] cand_short;
+  logic [BEAT_BYTES-1:0] cand_over;
+  logic [BEAT_BYTES-1:0] cand_end;
+  logic [BEAT_BYTES-1:0] cand_last;
+  len_t [BEAT_BYTES-1:0] cand_next;
+  len_t [BEAT_BYTES-1:0] cand_rel;
+  len_t [BEAT_BYTES-1:0] cand_near;
+  room_t room_start;
+  room_t room_start_less;
+  logic [15:0] first_len;
+  logic first_short;
+  logic first_over;
+  logic first_end;
+  logic first_last;
+  len_t first_next;
+  len_t first_rel;
+  len_t first_near;
+
+  always_comb begin
+    if (STEPS == 1) begin
+      room_start = room_q;
+    end else begin
+      room_start = room_t'({1'b0, bound}) - room_t'({1'b0, start_next});
+    end
+    room_start_less = room_start - room_t'(1);
+
+    // lane 0 takes a low byte held from the previous beat
+    for (int j = 0; j < int'(BEAT_BYTES); j++) begin
+      first_hot[j]  = (start_rel + len_t'(1)) == len_t'(j);
+      cand_len[j]   = {data[j], (j == 0) ? lo_q : data[(j+int'(BEAT_BYTES)-1)%int'(BEAT_BYTES)]};
+      cand_short[j] = cand_len[j] < 16'(MSG_MIN);
+      cand_over[j]  = runs_over(cand_len[j], room_start);
+      cand_end[j]   = cand_len[j] == 16'(room_start[LEN_W-1:0]);
+      cand_last[j]  = cand_len[j] == 16'(room_start_less[LEN_W-1:0]);
+      cand_next[j]  = start_next + len_t'(cand_len[j]);
+      cand_rel[j]   = (len_t'(j) - len_t'(1) - len_t'(beat_bytes)) + len_t'(cand_len[j]);
+      cand_near[j]  = skip((IDX_W + 1)'(unsigned'(j) - 1), cand_len[j]);
+    end
+
+    first_len   = '0;
+    first_short = 1'b0;
+    first_over  = 1'b0;
+    first_end   = 1'b0;
+    first_last  = 1'b0;
+    first_next  = '0;
+    first_rel   = '0;
+    first_near  = '0;
+    for (int j = 0; j < int'(BEAT_BYTES); j++) begin
+      first_len   = first_len | (first_hot[j] ? cand_len[j] : '0);
+      first_short = first_short | (first_hot[j] && cand_short[j]);
+      first_over  = first_over | (first_hot[j] && cand_over[j]);
+      first_end   = first_end | (first_hot[j] && cand_end[j]);
+      first_last  = first_last | (first_hot[j] && cand_last[j]);
+      first_next  = first_next | (first_hot[j] ? cand_next[j] : '0);
+      first_rel   = first_rel | (first_hot[j] ? cand_rel[j] : '0);
+      first_near  = first_near | (first_hot[j] ? cand_near[j] : '0);
+    end
+  end
 
   // Positions are kept relative to the beat, so a second length in the same beat needs only an
   // add of the first length and no new subtract.
   always_comb begin
     logic run;
     len_t rel;
-    logic [16:0] msg_end;
+    len_t near;
+    room_t room;
+    room_t room_less;
+    logic at_end;
+    logic at_last;
     logic [15:0] length;
     logic [7:0] low;
+    logic is_short;
+    logic is_over;
+    logic low_ok;
     int unsigned slot;
 
-    active_d = started_q ? active_q : on;
-    next_d = started_q ? next_q : len_t'(FEED_HDR);
+    active_d = first ? on : active_q;
+    next_d = start_next;
     have_lo_d = have_lo_q;
     lo_d = lo_q;
     ptype_d = ptype_q;
@@ -82,79 +215,102 @@ module af_feed_walk
     msg_valid = '0;
     msg_start = '0;
     msg_len = '0;
-    msg_type = '0;
+    msg_pick = '0;
     msg_short = 1'b0;
     msg_trunc = 1'b0;
     overflow = 1'b0;
     slot = 0;
     length = '0;
-    msg_end = '0;
     low = '0;
-
-    if (sof || !on) begin
-      active_d  = 1'b0;
-      have_lo_d = 1'b0;
-      ptype_d   = 1'b0;
-    end
+    is_short = 1'b0;
+    is_over = 1'b0;
+    low_ok = 1'b0;
 
     // type byte of a message whose length came in an earlier beat
-    rel = pstart_d + len_t'(2) - offset;
-    if (ptype_d && byte_here(rel, keep)) begin
+    rel = pstart_q + len_t'(2) - offset;
+    if (act && !sof && ptype_q && byte_here(rel, keep)) begin
       msg_valid[slot] = 1'b1;
       msg_start[slot] = pstart_d;
       msg_len[slot] = plen_d;
-      msg_type[slot] = byte_at(IDX_W'(rel), data);
+      msg_pick[slot] = pick_of(byte_at(IDX_W'(rel), data));
       slot = slot + 1;
       ptype_d = 1'b0;
     end
 
     // length prefixes
-    run = active_d;
-    rel = next_d - offset;
+    run = run_start;
+    near = start_rel;
+    // the next beat starts where this one ends, since only a start of frame leaves a gap
+    rel_d = start_rel - len_t'(beat_bytes);
+    room = room_start;
+    room_less = room_start_less;
+    at_end = room == room_t'(0);
+    at_last = room == room_t'(1);
     for (int step = 0; step < int'(STEPS); step++) begin
+      low_ok = have_lo_d || byte_here(near, keep);
       if (run) begin
-        if (next_d == pay_len) begin
+        if (at_end) begin
           active_d = 1'b0;
           run = 1'b0;
-        end else if (next_d + len_t'(1) == pay_len) begin
-          if (byte_here(rel, keep)) begin
+        end else if (at_last) begin
+          if (byte_here(near, keep)) begin
             msg_trunc = 1'b1;
             active_d  = 1'b0;
           end
           run = 1'b0;
-        end else if ((have_lo_d || byte_here(rel, keep)) && byte_here(rel + len_t'(1), keep)) begin
-          low = have_lo_d ? lo_d : byte_at(IDX_W'(rel), data);
-          length = {byte_at(IDX_W'(rel + len_t'(1)), data), low};
-          msg_end = {5'd0, next_d} + {1'b0, length};
+        end else if (low_ok && byte_here(near + len_t'(1), keep)) begin
+          if (step == 0) begin
+            length   = first_len;
+            is_short = first_short;
+            is_over  = first_over;
+          end else begin
+            low = have_lo_d ? lo_d : byte_at(IDX_W'(near), data);
+            length = {byte_at(IDX_W'(near + len_t'(1)), data), low};
+            is_short = length < 16'(MSG_MIN);
+            is_over = runs_over(length, room);
+          end
           have_lo_d = 1'b0;
-          if (length < 16'(MSG_MIN)) begin
+          if (is_short) begin
             msg_short = 1'b1;
             active_d = 1'b0;
             run = 1'b0;
-          end else if (msg_end > {5'd0, pay_len}) begin
+          end else if (is_over) begin
             msg_trunc = 1'b1;
             active_d = 1'b0;
             run = 1'b0;
           end else begin
-            if (byte_here(rel + len_t'(2), keep)) begin
+            if (byte_here(near + len_t'(2), keep)) begin
               overflow = slot >= MSG_SLOTS;
               msg_valid[slot] = 1'b1;
               msg_start[slot] = next_d;
               msg_len[slot] = len_t'(length);
-              msg_type[slot] = byte_at(IDX_W'(rel + len_t'(2)), data);
+              msg_pick[slot] = pick_of(byte_at(IDX_W'(near + len_t'(2)), data));
               slot = slot + 1;
             end else begin
               ptype_d  = 1'b1;
               pstart_d = next_d;
               plen_d   = len_t'(length);
             end
-            next_d = msg_end[LEN_W-1:0];
-            rel = rel + len_t'(length);
+            if (step == 0) begin
+              next_d  = first_next;
+              rel_d   = first_rel;
+              near    = first_near;
+              at_end  = first_end;
+              at_last = first_last;
+            end else begin
+              next_d  = next_d + len_t'(length);
+              rel_d   = rel_d + len_t'(length);
+              near    = skip(near[IDX_W:0], length);
+              at_end  = length == 16'(room[LEN_W-1:0]);
+              at_last = length == 16'(room_less[LEN_W-1:0]);
+            end
+            room = room - room_t'({1'b0, len_t'(length)});
+            room_less = room_less - room_t'({1'b0, len_t'(length)});
           end
         end else begin
-          if (byte_here(rel, keep)) begin
+          if (byte_here(near, keep)) begin
             have_lo_d = 1'b1;
-            lo_d = byte_at(IDX_W'(rel), data);
+            lo_d = byte_at(IDX_W'(near), data);
           end
           run = 1'b0;
         end
@@ -163,17 +319,35 @@ module af_feed_walk
 
     // the next start can still fall in this beat with its length split over two beats
     if (run) begin
-      if (next_d == pay_len) begin
+      if (at_end) begin
         active_d = 1'b0;
-      end else if (byte_here(rel, keep)) begin
-        if (next_d + len_t'(1) == pay_len) begin
+      end else if (byte_here(near, keep)) begin
+        if (at_last) begin
           msg_trunc = 1'b1;
           active_d  = 1'b0;
         end else begin
           have_lo_d = 1'b1;
-          lo_d = byte_at(IDX_W'(rel), data);
+          lo_d = byte_at(IDX_W'(near), data);
         end
       end
+    end
+
+    room_d = room;
+
+    // a single-step walk loads its first start here
+    if (STEPS == 1 && first) begin
+      next_d = len_t'(FEED_HDR);
+      rel_d  = len_t'(FEED_HDR) - offset - len_t'(beat_bytes);
+      room_d = room_t'({1'b0, pay_len}) - room_t'(FEED_HDR);
+    end
+
+    // A new frame, or one that is no feed, clears the walk. The steps above read the registered
+    // low byte and pending type, which the start of frame has already cleared, so this late
+    // input stays off their path.
+    if (sof || !on) begin
+      active_d  = 1'b0;
+      have_lo_d = 1'b0;
+      ptype_d   = 1'b0;
     end
   end
 
@@ -182,20 +356,26 @@ module af_feed_walk
       started_q <= 1'b0;
       active_q <= 1'b0;
       next_q <= '0;
+      rel_q <= '0;
       have_lo_q <= 1'b0;
       lo_q <= '0;
       ptype_q <= 1'b0;
       pstart_q <= '0;
       plen_q <= '0;
+      pay_len_q <= '0;
+      room_q <= '0;
     end else if (act) begin
       started_q <= on;
       active_q <= active_d;
       next_q <= next_d;
+      rel_q <= rel_d;
       have_lo_q <= have_lo_d;
       lo_q <= lo_d;
       ptype_q <= ptype_d;
       pstart_q <= pstart_d;
       plen_q <= plen_d;
+      pay_len_q <= pay_len;
+      room_q <= room_d;
     end
   end
 
@@ -210,7 +390,7 @@ module af_feed_walk
   // a start left in the beat with its whole length after the last step would be lost
   property p_walk_steps;
     @(posedge clk) disable iff (!rst_n)
-      (act && active_d && (next_d != pay_len) && (next_d + len_t'(1) != pay_len))
+      (act && active_d && (next_d != bound) && (next_d + len_t'(1) != bound))
       |-> !(byte_here(
         next_d - offset, keep
     ) && byte_here(
@@ -220,5 +400,37 @@ module af_feed_walk
   a_walk_steps :
   assert property (p_walk_steps)
   else $error("a second length prefix in one beat needs STEPS of 2");
+
+  property p_beat_position;
+    @(posedge clk) disable iff (!rst_n) (act && !sof && !first) |-> (rel_q == next_q - offset);
+  endproperty
+  a_beat_position :
+  assert property (p_beat_position)
+  else $error("walk position out of step with the beat offset");
+
+  // the first step takes a held low byte only from lane -1
+  property p_held_low_lane;
+    @(posedge clk) disable iff (!rst_n) (act && run_start && have_lo_q) |-> (start_rel == '1);
+  endproperty
+  a_held_low_lane :
+  assert property (p_held_low_lane)
+  else $error("held low byte with the next start inside the beat");
+
+  property p_room;
+    @(posedge clk) disable iff (!rst_n)
+      (act && !first) |-> (room_start == room_t'({1'b0, bound}) - room_t'({1'b0, start_next}));
+  endproperty
+  a_room :
+  assert property (p_room)
+  else $error("room before the payload end out of step with the next start");
+
+  property p_first_beat_empty;
+    @(posedge clk) disable iff (!rst_n) (act && !sof && first && on && (STEPS == 1)) |-> !byte_here(
+        len_t'(FEED_HDR) - offset, keep
+    );
+  endproperty
+  a_first_beat_empty :
+  assert property (p_first_beat_empty)
+  else $error("payload byte 8 in the first walk beat needs STEPS of 2");
 
 endmodule

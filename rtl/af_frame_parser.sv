@@ -50,6 +50,7 @@ module af_frame_parser
   localparam logic [LEN_W-1:0] LEN_MAX = '1;
 
   typedef logic [LEN_W-1:0] len_t;
+  typedef logic signed [LEN_W+1:0] hdr_pos_t;
 
   function automatic logic byte_here(input len_t rel, input logic [BEAT_BYTES-1:0] keep_bits);
     return (rel < len_t'(BEAT_BYTES)) && keep_bits[rel[IDX_W-1:0]];
@@ -78,6 +79,8 @@ module af_frame_parser
   logic [CAP_LAST:CAP_FIRST][7:0] cap_q;
   logic [3:0][7:0] udp_q;
   logic [CSUM_W-1:0] csum_q;
+  hdr_pos_t [MAX_TAGS:0] hdr_from_q;
+  hdr_pos_t [MAX_TAGS:0] hdr_to_q;
   logic group_q;
   logic [1:0] tags_q;
   logic [3:0] ihl_q;
@@ -89,43 +92,62 @@ module af_frame_parser
   logic [PRED_W-1:0] allowed_max_q;
   logic pad_allowed_q;
 
+  // Each frame keeps the maximum length of its start, with the bytes left before it for the next
+  // beat, so the byte cut is a compare with a lane number. The maximum is held at 64 or more, as
+  // the register block does, so a start of frame beat is never cut.
+  len_t max_frame;
+  len_t max_frame_q;
+  len_t room_q;
+
+  assign max_frame = (cfg.max_frame < len_t'(MIN_FRAME)) ? len_t'(MIN_FRAME) : cfg.max_frame;
+
   // beat placement
   logic act;
   logic sof;
-  logic [BEAT_BYTES-1:0] keep_in;
+  logic sof_raw;
+  logic [BEAT_BYTES-1:0] keep_here;
   logic [BEAT_BYTES-1:0] keep_cut;
-  len_t base;
+  logic base_odd;
   len_t count_before;
   logic [IDX_W:0] nbytes;
   logic [LEN_W:0] count_raw;
   len_t count_after;
   logic giant_cut;
+  len_t frame_max;
+  len_t room;
   logic frame_end;
   logic [FID_W-1:0] fid_now;
   af_cause_t seen_base;
   logic ver_seen;
 
+  // The header view, the checksum and the byte count take the beat without the act gate, and
+  // their selects take the start flag without the valid gate, to keep both off their paths.
+  // Everything they feed is registered or reported only on an act beat.
   always_comb begin
     sof = beat.valid && beat.sof;
+    sof_raw = beat.sof;
     act = sof || (beat.valid && open_q && !discard_q);
-    keep_in = act ? beat.keep : '0;
-    base = sof ? (len_t'(0) - len_t'(beat.sof_idx)) : count_q;
-    count_before = sof ? '0 : count_q;
+    base_odd = sof_raw ? beat.sof_idx[0] : count_q[0];
+    count_before = sof_raw ? '0 : count_q;
     fid_now = sof ? fid_next_q : fid_q;
-    seen_base = sof ? '0 : seen_q;
-    ver_seen = !sof && ver_seen_q;
+    seen_base = sof_raw ? '0 : seen_q;
+    ver_seen = !sof_raw && ver_seen_q;
 
     nbytes = '0;
     for (int k = 0; k < int'(BEAT_BYTES); k++) begin
-      nbytes = nbytes + (IDX_W + 1)'(keep_in[k]);
+      nbytes = nbytes + (IDX_W + 1)'(beat.keep[k]);
     end
+    frame_max   = sof_raw ? max_frame : max_frame_q;
     count_raw   = {1'b0, count_before} + (LEN_W + 1)'(nbytes);
-    giant_cut   = act && (count_raw > {1'b0, cfg.max_frame});
-    count_after = giant_cut ? cfg.max_frame : count_raw[LEN_W-1:0];
+    giant_cut   = act && (count_raw > {1'b0, frame_max});
+    count_after = giant_cut ? frame_max : count_raw[LEN_W-1:0];
 
     for (int k = 0; k < int'(BEAT_BYTES); k++) begin
-      keep_cut[k] = keep_in[k] && ((base + len_t'(k)) < cfg.max_frame);
+      keep_here[k] = beat.keep[k] && (sof_raw || (len_t'(unsigned'(k)) < room_q));
     end
+    keep_cut = act ? keep_here : '0;
+
+    room = (sof_raw ? max_frame : room_q) - len_t'(nbytes);
 
     frame_end = act && (beat.eof || giant_cut);
   end
@@ -133,15 +155,32 @@ module af_frame_parser
   // fixed header bytes
   logic [CAP_LAST:CAP_FIRST][7:0] view;
   logic [CAP_LAST:CAP_FIRST] got;
+  logic [CAP_LAST:CAP_FIRST] in_next;
+  logic [CAP_LAST:CAP_FIRST] past_next;
+  logic [CAP_LAST:CAP_FIRST] in_next_q;
+  logic [CAP_LAST:CAP_FIRST] past_next_q;
+  logic [CAP_LAST:CAP_FIRST][IDX_W-1:0] lane_next;
+  logic [CAP_LAST:CAP_FIRST][IDX_W-1:0] lane_q;
 
+  // Where each header byte falls in the next beat, if it does, is registered, so the beat needs
+  // no compare or subtract of the count, whose bits would otherwise drive every position.
   always_comb begin
     for (int position = int'(CAP_FIRST); position <= int'(CAP_LAST); position++) begin
-      len_t rel;
+      logic [IDX_W-1:0] lane;
       logic hit;
-      rel = len_t'(position) - base;
-      hit = byte_here(rel, keep_cut);
-      view[position] = hit ? byte_at(IDX_W'(rel), beat.data) : cap_q[position];
-      got[position] = hit || (count_before > len_t'(position));
+      in_next[position] = (count_after <= len_t'(position))
+                        && (len_t'(position) - count_after < len_t'(BEAT_BYTES));
+      past_next[position] = count_after > len_t'(position);
+      lane_next[position] = IDX_W'(len_t'(position) - count_after);
+      if (sof_raw && (position < int'(BEAT_BYTES))) begin
+        lane = IDX_W'(unsigned'(position)) + beat.sof_idx;
+        hit  = byte_here(len_t'(position) + len_t'(beat.sof_idx), keep_here);
+      end else begin
+        lane = lane_q[position];
+        hit  = !sof_raw && in_next_q[position] && keep_here[lane];
+      end
+      view[position] = hit ? byte_at(lane, beat.data) : cap_q[position];
+      got[position]  = hit || (!sof_raw && past_next_q[position]);
     end
   end
 
@@ -151,6 +190,7 @@ module af_frame_parser
   logic type_known;
   logic [15:0] ether_type;
   logic [1:0] tags;
+  logic [MAX_TAGS:0] tag_hot;
   len_t l2_len;
   logic ipv4;
 
@@ -170,8 +210,9 @@ module af_frame_parser
       ether_type = {view[12], view[13]};
       tags = 2'd0;
     end
+    tag_hot = {tag2, tag1 && !tag2, !tag1};
     l2_len = l2_bytes(tags);
-    ipv4   = act && type_known && (ether_type == ETH_IPV4);
+    ipv4 = act && type_known && (ether_type == ETH_IPV4);
   end
 
   // IPv4 header
@@ -194,35 +235,45 @@ module af_frame_parser
     endcase
   endfunction
 
-  logic [7:0] ip_first;
-  logic [5:0] ip_flags;
   logic ver_here;
   logic total_here;
-  logic proto_here;
-  logic [3:0] ip_version;
   logic [3:0] ihl;
   logic [3:0] ihl_late;
   logic [15:0] total_len;
-  logic fragment;
-  logic [7:0] protocol;
   logic [31:0] dst_addr;
   len_t ip_hdr_len;
   logic ip_complete;
   logic fmt_bad;
   logic total_bad;
+  logic [MAX_TAGS:0] fmt_bad_at;
+  logic [MAX_TAGS:0] total_bad_at;
+  logic [MAX_TAGS:0] udp_ok_at;
+
+  // The header checks are made for every tag count beside the tag compare, which then picks one.
+  always_comb begin
+    for (int unsigned t = 0; t <= MAX_TAGS; t++) begin
+      logic [ 7:0] first_at;
+      logic [ 5:0] flags_at;
+      logic [15:0] total_at;
+      first_at = ip_byte(2'(t), view, 0);
+      flags_at = 6'(ip_byte(2'(t), view, 6));
+      total_at = {ip_byte(2'(t), view, 2), ip_byte(2'(t), view, 3)};
+      fmt_bad_at[t] = ip_got(2'(t), got, 0) &&
+          ((first_at[7:4] != 4'd4) || (first_at[3:0] < IHL_MIN));
+      total_bad_at[t] = ip_got(2'(t), got, 3) && (first_at[3:0] >= IHL_MIN) &&
+          (total_at < {10'd0, first_at[3:0], 2'b00});
+      udp_ok_at[t] = ip_got(2'(t), got, 9) && (first_at[7:4] == 4'd4) &&
+          (first_at[3:0] >= IHL_MIN) && !flags_at[5] && (
+          {flags_at[4:0], ip_byte(2'(t), view, 7)} == '0) && (ip_byte(2'(t), view, 9) == PROTO_UDP);
+    end
+  end
 
   always_comb begin
-    ip_first = ip_byte(tags, view, 0);
-    ip_flags = 6'(ip_byte(tags, view, 6));
     ver_here = ipv4 && ip_got(tags, got, 0);
     total_here = ipv4 && ip_got(tags, got, 3);
-    proto_here = ipv4 && ip_got(tags, got, 9);
 
-    ip_version = ip_first[7:4];
-    ihl = ip_first[3:0];
+    ihl = 4'(ip_byte(tags, view, 0));
     total_len = {ip_byte(tags, view, 2), ip_byte(tags, view, 3)};
-    fragment = ip_flags[5] || ({ip_flags[4:0], ip_byte(tags, view, 7)} != '0);
-    protocol = ip_byte(tags, view, 9);
     // the address is never in the beat that settles the tags
     dst_addr = {
       ip_byte(tags_q, view, 16),
@@ -236,42 +287,68 @@ module af_frame_parser
     ihl_late = (ihl_q < IHL_MIN) ? IHL_MIN : ihl_q;
     ip_hdr_len = len_t'({ihl_late, 2'b00});
     ip_complete = ipv4 && ver_seen && (count_after >= l2_bytes(tags_q) + ip_hdr_len);
-    fmt_bad = ver_here && ((ip_version != 4'd4) || (ihl < IHL_MIN));
-    total_bad = total_here && (ihl >= IHL_MIN) && (total_len < {10'd0, ihl, 2'b00});
+    fmt_bad = ipv4 && ((fmt_bad_at & tag_hot) != '0);
+    total_bad = ipv4 && ((total_bad_at & tag_hot) != '0);
   end
 
   // IPv4 header checksum: the words of each beat are summed under a mask for each possible L2
   // length, and the carries are folded only at the check
   logic [CSUM_W-1:0] csum_sum;
   logic csum_bad;
+  logic [MAX_TAGS:0][BEAT_BYTES-1:0] in_hdr;
+  hdr_pos_t [MAX_TAGS:0] hdr_from;
+  hdr_pos_t [MAX_TAGS:0] hdr_to;
 
+  // The header bounds of the next beat are registered relative to its lane 0, so the mask is a
+  // compare with a constant. A start of frame beat holds no byte past the first 20 of the header.
   always_comb begin
-    logic [3:0][BEAT_BYTES-1:0] in_hdr;
-    logic [11:0] high_sum;
-    logic [11:0] low_sum;
-    for (int unsigned t = 0; t < 4; t++) begin
+    for (int unsigned t = 0; t <= MAX_TAGS; t++) begin
+      logic [3:0] ihl_at;
+      ihl_at = 4'(ip_byte(2'(t), view, 0));
+      hdr_from[t] = (sof_raw ? hdr_pos_t'(l2_bytes(2'(t))) : hdr_from_q[t]) - hdr_pos_t'(nbytes);
+      hdr_to[t] = hdr_from[t] + hdr_pos_t'({(ihl_at < IHL_MIN) ? IHL_MIN : ihl_at, 2'b00});
       for (int k = 0; k < int'(BEAT_BYTES); k++) begin
-        in_hdr[t][k] = (base + len_t'(k) - l2_bytes(2'(t))) < ip_hdr_len;
-      end
-    end
-    high_sum = '0;
-    low_sum  = '0;
-    for (int k = 0; k < int'(BEAT_BYTES); k++) begin
-      if (keep_cut[k] && in_hdr[tags][k]) begin
-        if (base[0] != (k % 2 == 1)) begin
-          low_sum = low_sum + 12'(beat.data[k]);
+        if (sof_raw) begin
+          in_hdr[t][k] = len_t'(unsigned'(k)) >= len_t'(beat.sof_idx) + l2_bytes(2'(t));
         end else begin
-          high_sum = high_sum + 12'(beat.data[k]);
+          in_hdr[t][k] = (hdr_pos_t'(k) >= hdr_from_q[t]) && (hdr_pos_t'(k) < hdr_to_q[t]);
         end
       end
     end
-    csum_sum = (sof ? '0 : csum_q) + {1'b0, high_sum, 8'd0} + CSUM_W'(low_sum);
-    // a sum below 2^21 folds to 0xFFFF exactly when its low 16 bits plus its top 5 bits make 0xFFFF
-    csum_bad = ip_complete && (ihl_q >= IHL_MIN)
-             && !((csum_sum[15:5] == '1) && (csum_sum[4:0] == ~csum_sum[20:16]));
+  end
+
+  // The beat is summed and checked for every tag count, and the tag count settled in this beat
+  // picks one sum and one check at the end. The frame position parity picks the high and low byte
+  // sums.
+  always_comb begin
+    logic [MAX_TAGS:0][1:0][11:0] lane_sum;
+    logic [MAX_TAGS:0][CSUM_W-1:0] sum_at;
+    logic [MAX_TAGS:0] folds_at;
+    for (int unsigned t = 0; t <= MAX_TAGS; t++) begin
+      lane_sum[t] = '0;
+      for (int k = 0; k < int'(BEAT_BYTES); k++) begin
+        if (keep_here[k] && in_hdr[t][k]) begin
+          lane_sum[t][k%2] = lane_sum[t][k%2] + 12'(beat.data[k]);
+        end
+      end
+      sum_at[t] = (sof_raw ? '0 : csum_q) + {1'b0, lane_sum[t][base_odd], 8'd0}
+                + CSUM_W'(lane_sum[t][!base_odd]);
+      // a sum below 2^21 folds to 0xFFFF exactly when its low 16 bits plus its top 5 bits make
+      // 0xFFFF
+      folds_at[t] = (sum_at[t][15:5] == '1) && (sum_at[t][4:0] == ~sum_at[t][20:16]);
+    end
+    csum_sum = '0;
+    for (int unsigned t = 0; t <= MAX_TAGS; t++) begin
+      csum_sum = csum_sum | (tag_hot[t] ? sum_at[t] : '0);
+    end
+    csum_bad = ip_complete && (ihl_q >= IHL_MIN) && ((folds_at & tag_hot) == '0);
   end
 
   // length prediction, registered for the beats after the total length
+  logic [MAX_TAGS:0][PRED_W-1:0] predicted_at;
+  logic [MAX_TAGS:0][PRED_W-1:0] padded_at;
+  logic [MAX_TAGS:0] short_at;
+  logic [MAX_TAGS:0] pad_at;
   logic [PRED_W-1:0] predicted;
   logic [PRED_W-1:0] expected;
   logic [PRED_W-1:0] padded_max;
@@ -281,11 +358,22 @@ module af_frame_parser
   logic length_end;
 
   always_comb begin
-    predicted = PRED_W'(l2_len) + PRED_W'(total_len) + PRED_W'(FCS_BYTES);
-    expected = (predicted < PRED_W'(MIN_FRAME)) ? PRED_W'(MIN_FRAME) : predicted;
-    padded_max = PRED_W'(MIN_FRAME) + PRED_W'(TAG_BYTES) * PRED_W'(tags);
-    pad_allowed = (tags != 2'd0) && (predicted < padded_max);
-    pred_known = !sof && pred_known_q;
+    for (int unsigned t = 0; t <= MAX_TAGS; t++) begin
+      predicted_at[t] = PRED_W'(l2_bytes(2'(t))) +
+          PRED_W'({ip_byte(2'(t), view, 2), ip_byte(2'(t), view, 3)}) + PRED_W'(FCS_BYTES);
+      padded_at[t] = PRED_W'(MIN_FRAME) + PRED_W'(TAG_BYTES) * PRED_W'(t);
+      short_at[t] = predicted_at[t] < PRED_W'(MIN_FRAME);
+      pad_at[t] = (t != 0) && (predicted_at[t] < padded_at[t]);
+    end
+    predicted  = '0;
+    padded_max = '0;
+    for (int unsigned t = 0; t <= MAX_TAGS; t++) begin
+      predicted  = predicted | (tag_hot[t] ? predicted_at[t] : '0);
+      padded_max = padded_max | (tag_hot[t] ? padded_at[t] : '0);
+    end
+    expected = ((short_at & tag_hot) != '0) ? PRED_W'(MIN_FRAME) : predicted;
+    pad_allowed = (pad_at & tag_hot) != '0;
+    pred_known = !sof_raw && pred_known_q;
     length_early = pred_known && (PRED_W'(count_after) > allowed_max_q);
     length_end = frame_end && ipv4
                && (!ip_complete || !pred_known
@@ -308,12 +396,11 @@ module af_frame_parser
   logic feed;
 
   always_comb begin
-    udp_on = proto_here && ver_seen && (ip_version == 4'd4) && (ihl >= IHL_MIN) && !fragment
-           && (protocol == PROTO_UDP);
+    udp_on = ipv4 && ver_seen && ((udp_ok_at & tag_hot) != '0);
     for (int c = 0; c < 4; c++) begin
       len_t rel;
-      rel = udp_base_q + len_t'(c + 2) - base;
-      udp[c] = byte_here(rel, keep_cut) ? byte_at(IDX_W'(rel), beat.data) : udp_q[c];
+      rel = udp_base_q + len_t'(c + 2) - count_q;
+      udp[c] = (!sof_raw && byte_here(rel, keep_here)) ? byte_at(IDX_W'(rel), beat.data) : udp_q[c];
     end
     port_here = udp_on && (count_after > udp_base_q + len_t'(3));
     len_here = udp_on && (count_after > udp_base_q + len_t'(5));
@@ -328,7 +415,7 @@ module af_frame_parser
                 | (cfg.group_en[g] && (cfg.group_addr[g] == dst_addr)
                    && (cfg.group_port[g] == udp_port));
     end
-    group_hit = port_here && (group_now || (!sof && group_q));
+    group_hit = port_here && (group_now || (!sof_raw && group_q));
     feed = group_hit && len_here && !udp_bad && !(seen_base.ip_header || fmt_bad || total_bad)
          && !csum_bad;
   end
@@ -355,28 +442,31 @@ module af_frame_parser
   logic [WALK_SLOTS-1:0] msg_valid;
   logic [WALK_SLOTS-1:0][LEN_W-1:0] msg_start;
   logic [WALK_SLOTS-1:0][LEN_W-1:0] msg_len;
-  logic [WALK_SLOTS-1:0][7:0] msg_type;
+  logic [WALK_SLOTS-1:0][NUM_MSG_TMPL-1:0] msg_pick;
   logic msg_short;
   logic msg_trunc;
 
   af_feed_walk #(
       .STEPS(WALK_STEPS)
   ) u_walk (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .act      (act),
-      .sof      (sof),
-      .on       (len_here),
-      .pay_len  (pay_len),
-      .offset   (walk_offset),
-      .keep     (keep_cut),
-      .data     (beat.data),
-      .msg_valid(msg_valid),
-      .msg_start(msg_start),
-      .msg_len  (msg_len),
-      .msg_type (msg_type),
-      .msg_short(msg_short),
-      .msg_trunc(msg_trunc)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .act       (act),
+      .sof       (sof),
+      .on        (len_here),
+      .pay_len   (pay_len),
+      .offset    (walk_offset),
+      .beat_bytes(nbytes),
+      .keep      (keep_here),
+      .data      (beat.data),
+      .tmpl_en   (cfg.msg_en),
+      .tmpl_type (cfg.msg_type),
+      .msg_valid (msg_valid),
+      .msg_start (msg_start),
+      .msg_len   (msg_len),
+      .msg_pick  (msg_pick),
+      .msg_short (msg_short),
+      .msg_trunc (msg_trunc)
   );
 
   // causes
@@ -402,10 +492,17 @@ module af_frame_parser
       fid_q <= '0;
       fid_next_q <= '0;
       count_q <= '0;
+      max_frame_q <= '0;
+      room_q <= '0;
       seen_q <= '0;
       cap_q <= '0;
+      in_next_q <= '0;
+      past_next_q <= '0;
+      lane_q <= '0;
       udp_q <= '0;
       csum_q <= '0;
+      hdr_from_q <= '0;
+      hdr_to_q <= '0;
       group_q <= 1'b0;
       tags_q <= '0;
       ihl_q <= '0;
@@ -433,10 +530,17 @@ module af_frame_parser
 
       if (act) begin
         count_q <= count_after;
+        max_frame_q <= frame_max;
+        room_q <= room;
         seen_q <= seen_base | found;
         cap_q <= view;
+        in_next_q <= in_next;
+        past_next_q <= past_next;
+        lane_q <= lane_next;
         udp_q <= udp;
         csum_q <= csum_sum;
+        hdr_from_q <= hdr_from;
+        hdr_to_q <= hdr_to;
         group_q <= group_hit;
         tags_q <= tags;
         ihl_q <= ihl;
@@ -510,7 +614,7 @@ module af_frame_parser
       walk.msg_valid <= msg_valid;
       walk.msg_start <= msg_start;
       walk.msg_len <= msg_len;
-      walk.msg_type <= msg_type;
+      walk.msg_pick <= msg_pick;
       walk.msg_short <= msg_short;
       walk.msg_trunc <= msg_trunc;
       walk.stamp <= beat.stamp;
@@ -544,8 +648,15 @@ module af_frame_parser
   assert property (p_bad_of_open)
   else $error("cause reported for a frame other than the current one");
 
+  property p_frame_room;
+    @(posedge clk) disable iff (!rst_n) open_q |-> (room_q == max_frame_q - count_q);
+  endproperty
+  a_frame_room :
+  assert property (p_frame_room)
+  else $error("bytes left before the maximum out of step with the count");
+
   property p_count_limit;
-    @(posedge clk) disable iff (!rst_n) open_q |-> (count_q <= cfg.max_frame);
+    @(posedge clk) disable iff (!rst_n) open_q |-> (count_q <= max_frame_q);
   endproperty
   a_count_limit :
   assert property (p_count_limit)

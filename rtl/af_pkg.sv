@@ -192,7 +192,7 @@ package af_pkg;
     logic [BEAT_BYTES/8-1:0] msg_valid;
     logic [BEAT_BYTES/8-1:0][LEN_W-1:0] msg_start;
     logic [BEAT_BYTES/8-1:0][LEN_W-1:0] msg_len;
-    logic [BEAT_BYTES/8-1:0][7:0] msg_type;
+    logic [BEAT_BYTES/8-1:0][NUM_MSG_TMPL-1:0] msg_pick;
     logic msg_short;
     logic msg_trunc;
     logic [STAMP_W-1:0] stamp;
