@@ -30,3 +30,7 @@ test-parser-random-3: $(PF_BUILD)/tb.f
 
 test-parser-random-40g: $(PF_BUILD)/tb.f
 	$(call pf_run,random-40g,$(shell expr $(PF_SEED) + 3),af_feed_framer,$(call sim_plusarg,test=random) $(call sim_plusarg,variant=3) $(call sim_plusarg,frames=300) $(call sim_define,PF_BEAT16))
+
+# every parser and feed framer test, the target their mutants run against
+.PHONY: test-parser
+test-parser: $(shell awk '$$2 != "xfail" {print $$1}' dv/unit/parser_feed/tests.list)
