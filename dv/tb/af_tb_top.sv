@@ -256,7 +256,8 @@ module af_tb_top;
     end
     order_seen(tx_frame, how, longint'(tx_start_cycle));
 `ifndef AF_TB_NO_MODEL
-    if ((model_kind == 1 || model_kind == 2) && tx_frame.size() >= ORDER_PRICE_OFF + 8) begin
+    // only a good order's price is sure to be the message's, since noise may have hit a killed one
+    if ((model_kind == 1) && tx_frame.size() >= ORDER_PRICE_OFF + 8) begin
       int id = int'(get_le(tx_frame, ORDER_PRICE_OFF, 8));
       if (triggers.exists(id) && triggers[id].done_cycle >= 0 && model_trigger != triggers[id].done_cycle) begin
         fail($sformatf("trigger %0d completed in cycle %0d, the model says %0d", id, triggers[id].done_cycle,

@@ -92,7 +92,7 @@ module tb_parser_feed;
     pf_result res;
     int stamp_of[$];
     bit done_seen;
-    af_cause_t bad_union;
+    af_cause_t bad_union = '0;
     bit expect_pass;
     int pbeat_bytes;
     int pbeat_ends;
