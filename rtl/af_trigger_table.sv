@@ -39,6 +39,38 @@ module af_trigger_table
   localparam int unsigned ENTRY_QTY_W = 24;
   localparam int unsigned QTY_W = 32;
   localparam logic [SUM_W-1:0] PREAMBLE_BYTES = SUM_W'(8);
+  localparam int unsigned PRICE_W = 64;
+  localparam int unsigned PRICE_BYTES = PRICE_W / 8;
+  localparam int unsigned PRICE_LEVELS = $clog2(PRICE_BYTES);
+
+  // Signed price order as {greater, less}. Bytes compare at once and merge in a tree, so the
+  // threshold from the SRAM passes three merge levels rather than a 64-bit carry chain.
+  function automatic logic [1:0] price_order(input logic [PRICE_W-1:0] price,
+                                             input logic [PRICE_W-1:0] threshold);
+    logic [PRICE_W-1:0] left;
+    logic [PRICE_W-1:0] right;
+    logic [PRICE_BYTES-1:0] greater;
+    logic [PRICE_BYTES-1:0] less;
+    logic high_greater;
+    logic high_less;
+    int unsigned span;
+    left  = {!price[PRICE_W-1], price[PRICE_W-2:0]};
+    right = {!threshold[PRICE_W-1], threshold[PRICE_W-2:0]};
+    for (int unsigned byte_index = 0; byte_index < PRICE_BYTES; byte_index++) begin
+      greater[byte_index] = left[8*byte_index+:8] > right[8*byte_index+:8];
+      less[byte_index] = left[8*byte_index+:8] < right[8*byte_index+:8];
+    end
+    for (int unsigned level = 0; level < PRICE_LEVELS; level++) begin
+      span = 1 << level;
+      for (int unsigned low = 0; low < PRICE_BYTES; low += 2 * span) begin
+        high_greater = greater[low+span];
+        high_less = less[low+span];
+        greater[low] = high_greater || (!high_less && greater[low]);
+        less[low] = high_less || (!high_greater && less[low]);
+      end
+    end
+    return {greater[0], less[0]};
+  endfunction
 
   typedef enum logic [2:0] {
     CMD_IDLE   = 3'd0,
@@ -73,6 +105,8 @@ module af_trigger_table
   entry_t [TABLE_WAYS-1:0] cmd_read_entry;
   logic [WORD_W-1:0] cmd_merged;
   logic cmd_read_arm;
+  logic cmd_arm_write;
+  logic cmd_set_write;
 
   // table state
   logic [TABLE_SETS-1:0] set_init;
@@ -91,7 +125,11 @@ module af_trigger_table
   logic [TABLE_WAYS-1:0] way_match;
   logic [TABLE_WAYS-1:0] way_price_ok;
   logic [TABLE_WAYS-1:0] way_qty_ok;
-  logic hit;
+  logic [TABLE_WAYS-1:0][1:0] way_order;
+  logic [TABLE_WAYS-1:0] way_first;
+  logic [TABLE_WAYS-1:0] way_enable;
+  logic [TABLE_WAYS-1:0] way_fits;
+  logic [TABLE_WAYS-1:0] way_candidate;
   logic [WAY_W-1:0] hit_way;
   logic [TMPL_W-1:0] hit_tmpl;
   logic [ENTRY_QTY_W-1:0] hit_qty;
@@ -113,6 +151,8 @@ module af_trigger_table
   logic [TMPL_W-1:0] s5_tmpl;
   logic [ENTRY_QTY_W-1:0] s5_qty;
   logic s5_start_ok;
+  logic [TABLE_WAYS-1:0] s4_arm_row;
+  logic [TABLE_WAYS-1:0] s5_arm_row;
   logic s5_arm;
   logic known_bad;
   logic trigger;
@@ -169,44 +209,45 @@ module af_trigger_table
     end
   end
 
+  // The fields are read only behind s4_valid, so they load in every cycle and the late lookup valid
+  // reaches the SRAM port and a few flops alone.
   always_ff @(posedge clk) begin
-    if (lookup.valid) begin
-      s4_fid   <= lookup.fid;
-      s4_set   <= lookup.set;
-      s4_instr <= lookup.instr;
-      s4_price <= lookup.price;
-      s4_qty   <= lookup.qty;
-      s4_stamp <= lookup.stamp;
-    end
+    s4_fid   <= lookup.fid;
+    s4_set   <= lookup.set;
+    s4_instr <= lookup.instr;
+    s4_price <= lookup.price;
+    s4_qty   <= lookup.qty;
+    s4_stamp <= lookup.stamp;
   end
 
-  // A set never written since reset reads as four invalid ways, so the SRAM needs no clear.
+  // A set never written since reset holds four invalid ways, so the SRAM needs no clear. The
+  // set's flag is applied at the match rather than on the data, to keep its 1,024:1 select in
+  // parallel with the SRAM read.
   assign s4_set_init = set_init[s4_set];
 
   always_comb begin
     for (int unsigned way = 0; way < TABLE_WAYS; way++) begin
-      way_entry[way] = s4_set_init ? entry_t'(ram_rdata[way*ENTRY_W+:ENTRY_W]) : '0;
+      way_entry[way] = entry_t'(ram_rdata[way*ENTRY_W+:ENTRY_W]);
     end
   end
 
   // way match and compares
   always_comb begin
     for (int unsigned way = 0; way < TABLE_WAYS; way++) begin
-      way_match[way] = way_entry[way].valid && (way_entry[way].instr == s4_instr);
-      way_price_ok[way] = way_entry[way].sense ?
-          ($signed(s4_price) >= $signed(way_entry[way].threshold)) :
-          ($signed(s4_price) <= $signed(way_entry[way].threshold));
+      way_match[way] = s4_set_init && way_entry[way].valid && (way_entry[way].instr == s4_instr);
+      way_order[way] = price_order($unsigned(s4_price), $unsigned(way_entry[way].threshold));
+      way_price_ok[way] = way_entry[way].sense ? !way_order[way][0] : !way_order[way][1];
       way_qty_ok[way] = s4_qty >= QTY_W'(way_entry[way].qty);
+      way_enable[way] = cfg.desc[way_entry[way].tmpl].enable;
+      way_fits[way] = tmpl_fits[way_entry[way].tmpl];
     end
   end
 
   // lowest matching way
   always_comb begin
-    hit = 1'b0;
     hit_way = '0;
     for (int unsigned rank = 0; rank < TABLE_WAYS; rank++) begin
       if (way_match[TABLE_WAYS-1-rank]) begin
-        hit = 1'b1;
         hit_way = WAY_W'(TABLE_WAYS - 1 - rank);
       end
     end
@@ -214,6 +255,18 @@ module af_trigger_table
 
   assign hit_tmpl = way_entry[hit_way].tmpl;
   assign hit_qty  = way_entry[hit_way].qty;
+
+  // every way decides alone, then the lowest match picks
+  always_comb begin
+    for (int unsigned way = 0; way < TABLE_WAYS; way++) begin
+      way_first[way] = way_match[way];
+      for (int unsigned lower = 0; lower < way; lower++) begin
+        way_first[way] = way_first[way] && !way_match[lower];
+      end
+      way_candidate[way] = way_first[way] && way_price_ok[way] && way_qty_ok[way]
+          && way_enable[way];
+    end
+  end
 
   // speculation window for every template, ahead of the SRAM data
   always_comb begin
@@ -233,8 +286,7 @@ module af_trigger_table
     end
   end
 
-  assign candidate = s4_valid && hit && way_price_ok[hit_way] && way_qty_ok[hit_way]
-      && cfg.desc[hit_tmpl].enable;
+  assign candidate = s4_valid && (way_candidate != '0);
 
   // early template read for the framer
   always_comb begin
@@ -254,8 +306,9 @@ module af_trigger_table
     end
   end
 
+  // The fire stage is read only behind s5_candidate, so it loads on any lookup.
   always_ff @(posedge clk) begin
-    if (candidate) begin
+    if (s4_valid) begin
       s5_fid <= s4_fid;
       s5_set <= s4_set;
       s5_instr <= s4_instr;
@@ -264,12 +317,22 @@ module af_trigger_table
       s5_way <= hit_way;
       s5_tmpl <= hit_tmpl;
       s5_qty <= hit_qty;
-      s5_start_ok <= tmpl_fits[hit_tmpl];
+      s5_start_ok <= (way_first & way_fits) != '0;
+      s5_arm_row <= s4_arm_row;
+    end
+  end
+
+  // Arm row of the set, read a cycle ahead with this cycle's fire clear forwarded. A command
+  // cannot write the set meanwhile, because it is held while a lookup of that set is in s4.
+  always_comb begin
+    s4_arm_row = arm[s4_set];
+    if (fire_go && (s5_set == s4_set)) begin
+      s4_arm_row[s5_way] = 1'b0;
     end
   end
 
   // arm test and fire decision
-  assign s5_arm = arm[s5_set][s5_way];
+  assign s5_arm = s5_arm_row[s5_way];
   assign known_bad = (af_vstate_e'(vstate[s5_fid]) == VS_FAIL)
       || (vbc.valid && !vbc.pass && (vbc.fid == s5_fid));
   assign trigger = s5_candidate && s5_arm;
@@ -307,8 +370,13 @@ module af_trigger_table
     fire.start_ok = fire_start_ok;
   end
 
-  // Arm bits. The command is written after the fire clear, so a command that lands in the cycle
-  // of a same-set fire decision is ordered after that lookup.
+  // Arm bits and set flags of a command are written in its finish cycle, a cycle after its SRAM
+  // write, so the lookup valid that gates the write does not reach their 5,120 enables. No lookup
+  // of that set reaches s4 or s5 in between. The command is written after the fire clear, so a
+  // command that lands in the cycle of a same-set fire decision is ordered after that lookup.
+  assign cmd_arm_write = (cmd_state == CMD_FINISH) && cmd_writes_arm;
+  assign cmd_set_write = (cmd_state == CMD_FINISH) && cmd_writes_entry;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       arm <= '0;
@@ -316,7 +384,7 @@ module af_trigger_table
       if (fire_go) begin
         arm[s5_set][s5_way] <= 1'b0;
       end
-      if (cmd_write_go && cmd_writes_arm) begin
+      if (cmd_arm_write) begin
         arm[cmd_set][cmd_way] <= cmd_arm_value;
       end
     end
@@ -325,7 +393,7 @@ module af_trigger_table
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       set_init <= '0;
-    end else if (cmd_write_go && cmd_writes_entry) begin
+    end else if (cmd_set_write) begin
       set_init[cmd_set] <= 1'b1;
     end
   end
@@ -491,14 +559,19 @@ module af_trigger_table
       && (s4_set == cmd_set)))
   else $error("af_trigger_table: command written under a same-set lookup");
 
+  a_finish_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_arm_write || cmd_set_write |-> !s4_valid
+      && (!s5_candidate || (s5_set != cmd_set)))
+  else $error("af_trigger_table: lookup of the set under a command finish");
+
   a_fire_rules :
   assert property (@(posedge clk) disable iff (!rst_n) fire_go |-> s5_arm && !queue_full
       && !known_bad)
   else $error("af_trigger_table: fire against its rules");
 
   a_fire_pulse_clears :
-  assert property (@(posedge clk) disable iff (!rst_n) fire_go && !(cmd_write_go
-      && cmd_writes_arm && (cmd_set == s5_set) && (cmd_way == s5_way))
+  assert property (@(posedge clk) disable iff (!rst_n) fire_go && !(cmd_arm_write
+      && (cmd_set == s5_set) && (cmd_way == s5_way))
       |=> !arm[$past(
       s5_set
   )][$past(

@@ -75,7 +75,8 @@ module af_tx_crc
   localparam crc_masks_t MASKS_2 = crc_masks(2);
   localparam crc_masks_t MASKS_3 = crc_masks(3);
 
-  // input register
+  // Input register. Only the valid is qualified, because the rest is read behind in_valid_q, and
+  // that keeps the late valid off the 136 loads.
   logic in_valid_q;
   logic in_first_q;
   logic in_last_q;
@@ -90,18 +91,14 @@ module af_tx_crc
       bytes_q <= '0;
     end else begin
       in_valid_q <= in_valid;
-      if (in_valid) begin
-        in_first_q <= in_first;
-        in_last_q <= in_last;
-        bytes_q <= in_bytes;
-      end
+      in_first_q <= in_first;
+      in_last_q <= in_last;
+      bytes_q <= in_bytes;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (in_valid) begin
-      data_q <= in_data;
-    end
+    data_q <= in_data;
   end
 
   // stage 1: whole words

@@ -115,8 +115,6 @@ module af_tx_framer
   typedef struct packed {
     logic pre;
     logic [LINE_IDX_W-1:0] index;
-    logic [SUM_W-1:0] ip_csum;
-    logic [SUM_W-1:0] udp_csum;
     line_bytes_t data;
   } line_t;
 
@@ -165,6 +163,18 @@ module af_tx_framer
   logic mode_ok;
   assign mode_ok = (cfg.mode != MODE_40G);
 
+  // The counter only moves on a start, and no start follows a start, so a copy taken a cycle
+  // earlier is exact at every start and keeps the counter off the patch path.
+  logic [15:0] ip_id_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ip_id_q <= '0;
+    end else begin
+      ip_id_q <= ip_id;
+    end
+  end
+
   // state
 
   state_e state_q;
@@ -192,6 +202,7 @@ module af_tx_framer
   line_t line_wdata;
   line_bytes_t push_data;
   logic line_pop;
+  line_t line_fifo_head;
   line_t line_head;
   logic line_full;
   logic line_empty;
@@ -210,13 +221,28 @@ module af_tx_framer
       .push (line_push),
       .wdata(line_wdata),
       .pop  (line_pop),
-      .rdata(line_head),
+      .rdata(line_fifo_head),
       .full (line_full),
       .empty(line_empty),
       .count(line_count)
   );
 
   assign line_valid = !line_empty;
+
+  // The head's flag and index come from registers, to keep the FIFO read off the patch selects.
+  // In the decide phase the head is the pre-read line 0, and otherwise lines leave in order.
+  // The descriptor to patch with is kept the same way, loaded with each pre-read and queued start.
+  logic head_pre;
+  logic [LINE_IDX_W-1:0] head_index_q;
+  tmpl_desc_t patch_desc_q;
+
+  assign head_pre = (pre_phase_q == PRE_DECIDE);
+
+  always_comb begin
+    line_head = line_fifo_head;
+    line_head.pre = head_pre;
+    line_head.index = head_index_q;
+  end
 
   // block stream
   logic stream_idle;
@@ -296,14 +322,14 @@ module af_tx_framer
     fast_ctx.qty = fire.qty;
     fast_ctx.instr = fire.instr;
     fast_ctx.seq = tmpl_seq[pre_tmpl_q];
-    fast_ctx.ip_id = ip_id;
+    fast_ctx.ip_id = ip_id_q;
 
     head_ctx.desc = head_order.desc;
     head_ctx.price = $unsigned(head_order.price);
     head_ctx.qty = head_order.qty;
     head_ctx.instr = head_order.instr;
     head_ctx.seq = tmpl_seq[head_order.tmpl];
-    head_ctx.ip_id = ip_id;
+    head_ctx.ip_id = ip_id_q;
 
     start_ctx = fast_ok ? fast_ctx : head_ctx;
   end
@@ -446,22 +472,45 @@ module af_tx_framer
   assign push_data = line_bytes_t'(inflight_host_q ? host_line_data : tram_rdata);
   assign line_wdata.data = push_data;
 
-  // Template checksums of the arriving line. Both sit at an even offset, ten bytes into the IPv4
-  // header and six into the UDP header, so their word in the line is the header's word plus 5 or 3.
-  localparam logic [BYTE_W-2:0] IP_CSUM_WORD = 5;
-  localparam logic [BYTE_W-2:0] UDP_CSUM_WORD = 3;
+  // Template checksums, taken from the arriving line that holds them. A frame has one line with
+  // each, and the next frame's lines arrive only after its last line left, so one register per
+  // checksum serves and keeps the line FIFO read off the checksum adders.
+  localparam int unsigned OFF_W = $bits(pre_desc_q.ip_off);
+  localparam logic [OFF_W:0] IP_CSUM_OFFSET = 10;
+  localparam logic [OFF_W:0] UDP_CSUM_OFFSET = 6;
 
   logic push_frame;
+  logic [OFF_W-1:0] push_ip_off;
+  logic [OFF_W-1:0] push_udp_off;
+  logic [OFF_W:0] ip_csum_pos;
+  logic [OFF_W:0] udp_csum_pos;
   logic [BYTE_W-2:0] ip_csum_word;
   logic [BYTE_W-2:0] udp_csum_word;
+  logic ip_csum_push;
+  logic udp_csum_push;
+  logic [SUM_W-1:0] ip_csum_q;
+  logic [SUM_W-1:0] udp_csum_q;
 
   assign push_frame = (inflight_q == IF_FRAME);
-  assign ip_csum_word = (push_frame ? ctx_q.desc.ip_off[BYTE_W-1:1]
-                                    : pre_desc_q.ip_off[BYTE_W-1:1]) + IP_CSUM_WORD;
-  assign udp_csum_word = (push_frame ? ctx_q.desc.udp_off[BYTE_W-1:1]
-                                     : pre_desc_q.udp_off[BYTE_W-1:1]) + UDP_CSUM_WORD;
-  assign line_wdata.ip_csum = {push_data[{ip_csum_word, 1'b0}], push_data[{ip_csum_word, 1'b1}]};
-  assign line_wdata.udp_csum = {push_data[{udp_csum_word, 1'b0}], push_data[{udp_csum_word, 1'b1}]};
+  assign push_ip_off = push_frame ? ctx_q.desc.ip_off : pre_desc_q.ip_off;
+  assign push_udp_off = push_frame ? ctx_q.desc.udp_off : pre_desc_q.udp_off;
+  assign ip_csum_pos = {1'b0, push_ip_off} + IP_CSUM_OFFSET;
+  assign udp_csum_pos = {1'b0, push_udp_off} + UDP_CSUM_OFFSET;
+  assign ip_csum_word = ip_csum_pos[BYTE_W-1:1];
+  assign udp_csum_word = udp_csum_pos[BYTE_W-1:1];
+  assign ip_csum_push = line_push
+                     && ((LINE_IDX_W + 1)'(ip_csum_pos >> BYTE_W) == {1'b0, inflight_index_q});
+  assign udp_csum_push = line_push
+                      && ((LINE_IDX_W + 1)'(udp_csum_pos >> BYTE_W) == {1'b0, inflight_index_q});
+
+  always_ff @(posedge clk) begin
+    if (ip_csum_push) begin
+      ip_csum_q <= {push_data[{ip_csum_word, 1'b0}], push_data[{ip_csum_word, 1'b1}]};
+    end
+    if (udp_csum_push) begin
+      udp_csum_q <= {push_data[{udp_csum_word, 1'b0}], push_data[{udp_csum_word, 1'b1}]};
+    end
+  end
 
   // patch stage
 
@@ -501,9 +550,21 @@ module af_tx_framer
   assign pre_drop = line_valid && line_head.pre && !fast_ok;
   assign line_pop = patch_go || pre_drop;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_index_q <= '0;
+    end else if (any_start) begin
+      head_index_q <= fast_ok ? LINE_IDX_W'(1) : '0;
+    end else if (pre_second) begin
+      head_index_q <= '0;
+    end else if (patch_go) begin
+      head_index_q <= head_index_q + 1'b1;
+    end
+  end
+
   assign patch_ctx = line_head.pre ? fast_ctx : ctx_q;
   assign cur_order = line_head.pre || !frame_host_q;
-  assign cur_qidx = line_head.pre ? fire_idx : qidx_q;
+  assign cur_qidx  = line_head.pre ? fire_idx : qidx_q;
   assign cur_stamp = line_head.pre ? fire.stamp : stamp_q;
 
   af_tx_patch #(
@@ -511,15 +572,15 @@ module af_tx_framer
   ) u_patch (
       .line_index   (line_head.index[TMPL_LINE_W-1:0]),
       .line_in      (line_head.data),
-      .desc         (patch_ctx.desc),
+      .desc         (patch_desc_q),
       .price        (patch_ctx.price),
       .qty          (patch_ctx.qty),
       .instr        (patch_ctx.instr),
       .seq          (patch_ctx.seq),
       .ip_id        (patch_ctx.ip_id),
       .udp_sum      (udp_sum_q),
-      .ip_csum_old  (line_head.ip_csum),
-      .udp_csum_old (line_head.udp_csum),
+      .ip_csum_old  (ip_csum_q),
+      .udp_csum_old (udp_csum_q),
       .line_out     (patched),
       .udp_csum_here(udp_csum_here)
   );
@@ -557,6 +618,18 @@ module af_tx_framer
                      pre_desc.price_off[0]} ~^ {4{pre_desc.udp_off[0]}};
     end
   end
+
+  // descriptor of the line to patch
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      patch_desc_q <= '0;
+    end else if (pre_start) begin
+      patch_desc_q <= pre_desc;
+    end else if (head_go) begin
+      patch_desc_q <= head_order.desc;
+    end
+  end
+
   logic [3:0] head_patch;
   logic [3:0] head_swap;
 
@@ -570,14 +643,15 @@ module af_tx_framer
                       ctx_q.desc.price_off[0]} ~^ {4{ctx_q.desc.udp_off[0]}};
 
   logic [RAW_SUM_W-1:0] fast_sum_q;
+  logic [1:0][RAW_SUM_W-1:0] head_part_q;
   logic [RAW_SUM_W-1:0] head_sum_q;
   logic sum_fast_q;
-  logic [1:0] sum_head_q;
+  logic [2:0] sum_head_q;
   logic [RAW_SUM_W-1:0] raw_sum;
   logic [SUM_W:0] fold_sum;
   logic [SUM_W-1:0] udp_sum;
 
-  assign raw_sum  = sum_head_q[1] ? head_sum_q : fast_sum_q;
+  assign raw_sum  = sum_head_q[2] ? head_sum_q : fast_sum_q;
   assign fold_sum = {1'b0, raw_sum[SUM_W-1:0]} + (SUM_W + 1)'(raw_sum[RAW_SUM_W-1:SUM_W]);
   assign udp_sum  = fold_sum[SUM_W-1:0] + SUM_W'(fold_sum[SUM_W]);
 
@@ -586,10 +660,17 @@ module af_tx_framer
       fast_sum_q <= udp_words(fast_patch, fast_swap, fast_ctx.price, fast_ctx.qty, fast_ctx.instr,
                               fast_ctx.seq);
     end
-    head_sum_q <= udp_words(head_patch, head_swap, ctx_q.price, ctx_q.qty, ctx_q.instr, ctx_q.seq);
+    head_part_q[0] <= udp_words(
+        head_patch & 4'b0011, head_swap, ctx_q.price, ctx_q.qty, ctx_q.instr, ctx_q.seq
+    );
+    head_part_q[1] <= udp_words(
+        head_patch & 4'b1100, head_swap, ctx_q.price, ctx_q.qty, ctx_q.instr, ctx_q.seq
+    );
+    head_sum_q <= head_part_q[0] + head_part_q[1];
   end
 
-  // fast start: fold in the next cycle; queued start: sum in the next cycle, fold in the one after
+  // Fast start: fold in the next cycle. Queued start: sum over the next two cycles and fold in the
+  // third, which is still ahead of line 2, the first that can hold the UDP checksum.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sum_fast_q <= 1'b0;
@@ -598,10 +679,10 @@ module af_tx_framer
       udp_sum_valid_q <= 1'b0;
     end else begin
       sum_fast_q <= fast_ok;
-      sum_head_q <= {sum_head_q[0], head_go};
+      sum_head_q <= {sum_head_q[1:0], head_go};
       if (fast_ok || head_go) begin
         udp_sum_valid_q <= 1'b0;
-      end else if (sum_fast_q || sum_head_q[1]) begin
+      end else if (sum_fast_q || sum_head_q[2]) begin
         udp_sum_q <= udp_sum;
         udp_sum_valid_q <= 1'b1;
       end
@@ -624,11 +705,12 @@ module af_tx_framer
       .crc_done(crc_done)
   );
 
-  // bytes of the block that also carries the first FCS byte
+  // Bytes of the block that also carries the first FCS byte. The last line is patched the same in
+  // every cycle it waits at the head, so it is taken without waiting for the patch decision.
   logic [BLOCK_BYTES-1:0][7:0] tail_data_q;
 
   always_ff @(posedge clk) begin
-    if (patch_go && line_last) begin
+    if (line_valid && line_last) begin
       if (len_q[3]) begin
         tail_data_q <= line_out[LINE_BYTES-1:BLOCK_BYTES];
       end else begin
@@ -673,22 +755,32 @@ module af_tx_framer
 
   always_comb begin
     write_count = '0;
-    write_blk   = '0;
     if (start_go) begin
-      write_count  = 2'd1;
-      write_blk[0] = start_blk;
+      write_count = 2'd1;
     end else if (patch_go) begin
       write_count = line_blocks;
+    end else if (tail_first_go) begin
+      write_count = 2'd2;
+    end else if (tail_end_go) begin
+      write_count = 2'd1;
+    end
+  end
+
+  // The blocks are picked from registers alone, because the stream stores them only on a count.
+  // A start block is pending ahead of its frame's lines, and a pre-read line is patched when idle.
+  always_comb begin
+    write_blk = '0;
+    if (start_pending_q) begin
+      write_blk[0] = start_blk;
+    end else if ((state_q == ST_BODY) || (state_q == ST_IDLE)) begin
       write_blk[0] =
           make_blk(data_block(line_out[BLOCK_BYTES-1:0]), cur_order, cur_qidx, cur_stamp);
       write_blk[1] =
           make_blk(data_block(line_out[LINE_BYTES-1:BLOCK_BYTES]), cur_order, cur_qidx, cur_stamp);
-    end else if (tail_first_go) begin
-      write_count  = 2'd2;
+    end else if (state_q == ST_FCS) begin
       write_blk[0] = tail_blk[0];
       write_blk[1] = tail_blk[1];
-    end else if (tail_end_go) begin
-      write_count  = 2'd1;
+    end else begin
       write_blk[0] = tail_blk[2];
     end
   end
@@ -817,9 +909,32 @@ module af_tx_framer
   ))
   else $error("af_tx_framer: two stream writers in one cycle");
 
+  a_write_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!start_go || start_pending_q)
+    && (!patch_go || (!start_pending_q && ((state_q == ST_BODY) || (state_q == ST_IDLE))))
+    && (!tail_first_go || (!start_pending_q && (state_q == ST_FCS)))
+    && (!tail_end_go || (!start_pending_q && (state_q == ST_END))))
+  else $error("af_tx_framer: stream write from a source the block select does not pick");
+
   a_line_room :
   assert property (@(posedge clk) disable iff (!rst_n) line_push |-> !line_full)
   else $error("af_tx_framer: line FIFO overflow");
+
+  a_head_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    line_valid |-> (line_fifo_head.pre == line_head.pre)
+                && (line_fifo_head.index == line_head.index))
+  else $error("af_tx_framer: line FIFO head differs from its tracked flag or index");
+
+  a_patch_desc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    patch_go && cur_order |-> patch_desc_q == patch_ctx.desc)
+  else $error("af_tx_framer: tracked patch descriptor differs from the frame's");
+
+  a_decide_line :
+  assert property (@(posedge clk) disable iff (!rst_n) head_pre |-> line_valid)
+  else $error("af_tx_framer: decide phase without the pre-read line");
 
   a_pre_alone :
   assert property (@(posedge clk) disable iff (!rst_n) pre_second |-> !tram_frame_read && !host_read)
@@ -846,6 +961,10 @@ module af_tx_framer
   a_tram_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) tram_cmd.valid |-> !tram_pending_q)
   else $error("af_tx_framer: template RAM command while one is pending");
+
+  a_ip_id_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) fast_ok || head_go |-> ip_id_q == ip_id)
+  else $error("af_tx_framer: IP identification moved before a start");
 
   a_order_length :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,7 +1,9 @@
 // TX block stream with two writes and one read per cycle
 //
 // Blocks alternate between two show-ahead FIFOs, so a 16-byte line can leave as two blocks in one
-// cycle while the output stage takes at most one. The read side follows the same alternation.
+// cycle while the output stage takes at most one. The read side follows the same alternation. The
+// free slot at each write pointer takes its block in every cycle and a write only moves the pointer,
+// so the late write count reaches a few flops rather than every stored bit.
 module af_tx_stream #(
     parameter type txblk_t = af_pkg::af_txblk_t,
     parameter int unsigned HALF_DEPTH = 4
@@ -17,35 +19,58 @@ module af_tx_stream #(
     input  logic         blk_take
 );
 
-  localparam int unsigned TXBLK_W = $bits(txblk_t);
+  localparam int unsigned PTR_W = (HALF_DEPTH > 1) ? $clog2(HALF_DEPTH) : 1;
   localparam int unsigned COUNT_W = $clog2(HALF_DEPTH + 1);
+  localparam logic [PTR_W-1:0] LAST_PTR = PTR_W'(HALF_DEPTH - 1);
+  localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(HALF_DEPTH);
 
   logic [1:0] push;
-  logic [1:0][TXBLK_W-1:0] wdata;
+  txblk_t [1:0] wdata;
   logic [1:0] pop;
-  logic [1:0][TXBLK_W-1:0] rdata;
+  txblk_t [1:0] rdata;
   logic [1:0] full;
   logic [1:0] half_empty;
   logic [1:0][COUNT_W-1:0] count;
+  logic [1:0][PTR_W-1:0] wr_ptr;
+  logic [1:0][PTR_W-1:0] rd_ptr;
   logic wr_sel_q;
   logic rd_sel_q;
   logic head_valid;
 
   for (genvar half = 0; half < 2; half++) begin : g_half
-    af_fifo #(
-        .WIDTH(TXBLK_W),
-        .DEPTH(HALF_DEPTH)
-    ) u_fifo (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .push (push[half]),
-        .wdata(wdata[half]),
-        .pop  (pop[half]),
-        .rdata(rdata[half]),
-        .full (full[half]),
-        .empty(half_empty[half]),
-        .count(count[half])
-    );
+    txblk_t mem[HALF_DEPTH];
+
+    assign full[half] = (count[half] == FULL_COUNT);
+    assign half_empty[half] = (count[half] == '0);
+    assign rdata[half] = mem[rd_ptr[half]];
+
+    // storage, written into the free slot whether or not it is pushed
+    always_ff @(posedge clk) begin
+      if (!full[half]) begin
+        mem[wr_ptr[half]] <= wdata[half];
+      end
+    end
+
+    // pointers and count
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wr_ptr[half] <= '0;
+        rd_ptr[half] <= '0;
+        count[half]  <= '0;
+      end else begin
+        if (push[half]) begin
+          wr_ptr[half] <= (wr_ptr[half] == LAST_PTR) ? '0 : wr_ptr[half] + 1'b1;
+        end
+        if (pop[half]) begin
+          rd_ptr[half] <= (rd_ptr[half] == LAST_PTR) ? '0 : rd_ptr[half] + 1'b1;
+        end
+        if (push[half] && !pop[half]) begin
+          count[half] <= count[half] + 1'b1;
+        end else if (pop[half] && !push[half]) begin
+          count[half] <= count[half] - 1'b1;
+        end
+      end
+    end
   end
 
   assign room_one = !full[wr_sel_q];
@@ -55,19 +80,18 @@ module af_tx_stream #(
   // write, first block into the FIFO whose turn it is
   always_comb begin
     push = '0;
-    wdata[0] = write_blk[wr_sel_q];
-    wdata[1] = write_blk[!wr_sel_q];
+    wdata[0] = wr_sel_q ? write_blk[1] : write_blk[0];
+    wdata[1] = wr_sel_q ? write_blk[0] : write_blk[1];
     if (write_count == 2'd2) begin
       push = 2'b11;
     end else if (write_count == 2'd1) begin
-      push[wr_sel_q]  = 1'b1;
-      wdata[wr_sel_q] = write_blk[0];
+      push[wr_sel_q] = 1'b1;
     end
   end
 
   // read
   assign head_valid = !half_empty[rd_sel_q];
-  assign blk = head_valid ? txblk_t'(rdata[rd_sel_q]) : txblk_t'('0);
+  assign blk = head_valid ? rdata[rd_sel_q] : txblk_t'('0);
   assign pop[0] = blk_take && head_valid && !rd_sel_q;
   assign pop[1] = blk_take && head_valid && rd_sel_q;
 
