@@ -64,20 +64,14 @@ module af_tx_framer
   localparam int unsigned BLOCK_BYTES = PAYLOAD_W / 8;
   localparam int unsigned BYTE_W = $clog2(LINE_BYTES);
   localparam int unsigned TMPL_LINE_W = $clog2(TMPL_LINES);
-  localparam int unsigned TRAM_ADDR_W = TMPL_W + TMPL_LINE_W;
   localparam int unsigned LINE_IDX_W = $clog2(MAX_LEN_LIMIT / LINE_BYTES);
   localparam int unsigned POS_W = LINE_IDX_W + BYTE_W;
   localparam int unsigned COUNT_W = $clog2(LINE_BYTES + 1);
   localparam int unsigned LINE_FIFO_DEPTH = 4;
   localparam int unsigned LINE_COUNT_W = $clog2(LINE_FIFO_DEPTH + 1);
-  localparam int unsigned LINES_AHEAD = 2;
-  localparam int unsigned STREAM_HALF_DEPTH = 4;
   localparam int unsigned MIN_FRAME = 60;
   localparam int unsigned RAW_SUM_W = 20;
   localparam int unsigned SUM_W = 16;
-  localparam int unsigned TRAM_URGENT = 16;
-  localparam int unsigned TRAM_LIMIT = 64;
-  localparam int unsigned TRAM_WAIT_W = $clog2(TRAM_LIMIT + 1);
   localparam int unsigned FAST_FIRST_READ = 2;
 
   typedef enum logic [1:0] {
@@ -86,14 +80,6 @@ module af_tx_framer
     ST_FCS,
     ST_END
   } state_e;
-
-  // what the template or host RAM returns next cycle
-  typedef enum logic [1:0] {
-    IF_NONE,
-    IF_FRAME,
-    IF_PRE0,
-    IF_PRE1
-  } inflight_e;
 
   typedef enum logic [1:0] {
     PRE_NONE,
@@ -143,23 +129,6 @@ module af_tx_framer
         field_words({32'd0, seq}, 2, swap[3], enable[3]);
   endfunction
 
-  function automatic txblk_t make_blk(input logic [BLOCK_W-1:0] block, input logic order,
-                                      input logic [QIDX_W-1:0] qidx,
-                                      input logic [STAMP_W-1:0] order_stamp);
-    txblk_t value;
-    value = '0;
-    value.valid = 1'b1;
-    value.block = block;
-    value.order = order;
-    value.qidx = qidx;
-    value.stamp = order_stamp;
-    return value;
-  endfunction
-
-  function automatic logic [BLOCK_W-1:0] data_block(input logic [BLOCK_BYTES-1:0][7:0] bytes);
-    return {bytes, SYNC_DATA};
-  endfunction
-
   logic mode_ok;
   assign mode_ok = (cfg.mode != MODE_40G);
 
@@ -179,9 +148,6 @@ module af_tx_framer
 
   state_e state_q;
   pre_phase_e pre_phase_q;
-  inflight_e inflight_q;
-  logic inflight_host_q;
-  logic [LINE_IDX_W-1:0] inflight_index_q;
 
   logic frame_host_q;
   logic [QIDX_W-1:0] qidx_q;
@@ -196,7 +162,7 @@ module af_tx_framer
   logic [TMPL_W-1:0] pre_tmpl_q;
   tmpl_desc_t pre_desc_q;
 
-  // line FIFO and stream FIFOs
+  // line FIFO
 
   logic line_push;
   line_t line_wdata;
@@ -209,7 +175,6 @@ module af_tx_framer
   logic [LINE_COUNT_W-1:0] line_count;
   logic line_valid;
 
-  logic [LINE_W-1:0] tram_rdata;
   logic [LINE_W-1:0] host_line_data;
 
   af_fifo #(
@@ -248,23 +213,6 @@ module af_tx_framer
   logic stream_idle;
   logic room_one;
   logic room_two;
-  logic [1:0] write_count;
-  txblk_t [1:0] write_blk;
-
-  af_tx_stream #(
-      .txblk_t   (txblk_t),
-      .HALF_DEPTH(STREAM_HALF_DEPTH)
-  ) u_stream (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .write_count(write_count),
-      .write_blk  (write_blk),
-      .room_one   (room_one),
-      .room_two   (room_two),
-      .empty      (stream_idle),
-      .blk        (blk),
-      .blk_take   (blk_take)
-  );
 
   // frame selection
 
@@ -336,181 +284,71 @@ module af_tx_framer
 
   // line reads
 
-  logic rd_credit;
   logic body_read;
-  logic tram_frame_read;
   logic host_read;
+  logic frame_body;
+  logic frame_inflight;
   logic pre_want;
   logic pre_start;
   logic pre_second;
-  logic tram_pending_q;
-  tram_cmd_t tram_q;
-  logic [TRAM_WAIT_W-1:0] tram_wait_q;
-  logic tram_urgent;
-  logic tram_go;
-  logic tram_done_q;
-
-  assign rd_credit = (line_count + LINE_COUNT_W'(inflight_q != IF_NONE))
-                  <= LINE_COUNT_W'(LINES_AHEAD);
-  assign body_read = (state_q == ST_BODY) && (rd_next_q <= {1'b0, last_line_q}) && rd_credit;
-  assign tram_frame_read = fast_ok || head_go || (body_read && !frame_host_q);
-  assign host_read = host_go || (body_read && frame_host_q);
-
-  // Template pre-read of lines 0 and 1 for the fire two cycles later. It gives way to frame reads
-  // and to a host command that has waited too long, and is dropped when the fire does not come.
-  assign tram_urgent = tram_pending_q && (tram_wait_q >= TRAM_WAIT_W'(TRAM_URGENT));
-  assign pre_want = tmpl_pre.valid && cfg.enable && mode_ok && !head_valid
-                 && (state_q != ST_BODY) && !any_start
-                 && ((pre_phase_q == PRE_NONE) || ((pre_phase_q == PRE_DECIDE) && !fast_ok));
-  assign pre_start = pre_want && !tram_urgent;
-  assign pre_second = (pre_phase_q == PRE_SECOND);
-  assign tram_go = tram_pending_q && !tram_frame_read && !pre_start && !pre_second;
-
-  // template RAM port
-  logic tram_en;
-  logic tram_we;
-  logic [TRAM_ADDR_W-1:0] tram_addr;
-
-  assign tram_en = tram_frame_read || pre_start || pre_second || tram_go;
-  assign tram_we = tram_go && tram_q.write;
-
-  always_comb begin
-    if (fast_ok) begin
-      tram_addr = {pre_tmpl_q, TMPL_LINE_W'(FAST_FIRST_READ)};
-    end else if (head_go) begin
-      tram_addr = {head_order.tmpl, TMPL_LINE_W'(0)};
-    end else if (body_read) begin
-      tram_addr = {tmpl_q, rd_next_q[TMPL_LINE_W-1:0]};
-    end else if (pre_start) begin
-      tram_addr = {tmpl_pre.tmpl, TMPL_LINE_W'(0)};
-    end else if (pre_second) begin
-      tram_addr = {pre_tmpl_q, TMPL_LINE_W'(1)};
-    end else begin
-      tram_addr = {tram_q.tmpl, tram_q.line};
-    end
-  end
-
-  af_ram_sp #(
-      .WORDS(NUM_TMPL * TMPL_LINES),
-      .WIDTH(LINE_W)
-  ) u_template_ram (
-      .clk  (clk),
-      .en   (tram_en),
-      .we   (tram_we),
-      .addr (tram_addr),
-      .wdata(tram_q.data),
-      .rdata(tram_rdata)
-  );
-
-  // host command
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tram_pending_q <= 1'b0;
-      tram_q <= '0;
-      tram_wait_q <= '0;
-      tram_done_q <= 1'b0;
-    end else begin
-      tram_done_q <= tram_go;
-      if (tram_cmd.valid) begin
-        tram_pending_q <= 1'b1;
-        tram_q <= tram_cmd;
-        tram_wait_q <= '0;
-      end else if (tram_go) begin
-        tram_pending_q <= 1'b0;
-      end else if (tram_pending_q) begin
-        tram_wait_q <= tram_wait_q + 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    tram_rsp = '0;
-    tram_rsp.done = tram_done_q;
-    tram_rsp.data = tram_rdata;
-  end
-
-  // in-flight read
-  inflight_e inflight_d;
-  logic [LINE_IDX_W-1:0] inflight_index_d;
-
-  always_comb begin
-    inflight_d = IF_NONE;
-    inflight_index_d = '0;
-    if (fast_ok) begin
-      inflight_d = IF_FRAME;
-      inflight_index_d = LINE_IDX_W'(FAST_FIRST_READ);
-    end else if (head_go || host_go) begin
-      inflight_d = IF_FRAME;
-    end else if (body_read) begin
-      inflight_d = IF_FRAME;
-      inflight_index_d = rd_next_q[LINE_IDX_W-1:0];
-    end else if (pre_start) begin
-      inflight_d = IF_PRE0;
-    end else if (pre_second) begin
-      inflight_d = IF_PRE1;
-      inflight_index_d = LINE_IDX_W'(1);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inflight_q <= IF_NONE;
-      inflight_host_q <= 1'b0;
-      inflight_index_q <= '0;
-    end else begin
-      inflight_q <= inflight_d;
-      inflight_host_q <= host_read;
-      inflight_index_q <= inflight_index_d;
-    end
-  end
-
-  // The second pre-read line joins the frame only when the fast start is taken.
-  assign line_push = (inflight_q == IF_FRAME) || (inflight_q == IF_PRE0)
-                  || ((inflight_q == IF_PRE1) && fast_ok);
-  assign line_wdata.pre = (inflight_q == IF_PRE0);
-  assign line_wdata.index = inflight_index_q;
-  assign push_data = line_bytes_t'(inflight_host_q ? host_line_data : tram_rdata);
-  assign line_wdata.data = push_data;
-
-  // Template checksums, taken from the arriving line that holds them. A frame has one line with
-  // each, and the next frame's lines arrive only after its last line left, so one register per
-  // checksum serves and keeps the line FIFO read off the checksum adders.
-  localparam int unsigned OFF_W = $bits(pre_desc_q.ip_off);
-  localparam logic [OFF_W:0] IP_CSUM_OFFSET = 10;
-  localparam logic [OFF_W:0] UDP_CSUM_OFFSET = 6;
-
-  logic push_frame;
-  logic [OFF_W-1:0] push_ip_off;
-  logic [OFF_W-1:0] push_udp_off;
-  logic [OFF_W:0] ip_csum_pos;
-  logic [OFF_W:0] udp_csum_pos;
-  logic [BYTE_W-2:0] ip_csum_word;
-  logic [BYTE_W-2:0] udp_csum_word;
-  logic ip_csum_push;
-  logic udp_csum_push;
+  logic push_pre;
+  logic [LINE_IDX_W-1:0] push_index;
   logic [SUM_W-1:0] ip_csum_q;
   logic [SUM_W-1:0] udp_csum_q;
 
-  assign push_frame = (inflight_q == IF_FRAME);
-  assign push_ip_off = push_frame ? ctx_q.desc.ip_off : pre_desc_q.ip_off;
-  assign push_udp_off = push_frame ? ctx_q.desc.udp_off : pre_desc_q.udp_off;
-  assign ip_csum_pos = {1'b0, push_ip_off} + IP_CSUM_OFFSET;
-  assign udp_csum_pos = {1'b0, push_udp_off} + UDP_CSUM_OFFSET;
-  assign ip_csum_word = ip_csum_pos[BYTE_W-1:1];
-  assign udp_csum_word = udp_csum_pos[BYTE_W-1:1];
-  assign ip_csum_push = line_push
-                     && ((LINE_IDX_W + 1)'(ip_csum_pos >> BYTE_W) == {1'b0, inflight_index_q});
-  assign udp_csum_push = line_push
-                      && ((LINE_IDX_W + 1)'(udp_csum_pos >> BYTE_W) == {1'b0, inflight_index_q});
+  // Template pre-read of lines 0 and 1 for the fire two cycles later, dropped when the fire does
+  // not come.
+  assign pre_want = tmpl_pre.valid && cfg.enable && mode_ok && !head_valid
+                 && (state_q != ST_BODY) && !any_start
+                 && ((pre_phase_q == PRE_NONE) || ((pre_phase_q == PRE_DECIDE) && !fast_ok));
+  assign pre_second = (pre_phase_q == PRE_SECOND);
+  assign frame_body = (state_q == ST_BODY);
 
-  always_ff @(posedge clk) begin
-    if (ip_csum_push) begin
-      ip_csum_q <= {push_data[{ip_csum_word, 1'b0}], push_data[{ip_csum_word, 1'b1}]};
-    end
-    if (udp_csum_push) begin
-      udp_csum_q <= {push_data[{udp_csum_word, 1'b0}], push_data[{udp_csum_word, 1'b1}]};
-    end
-  end
+  af_tx_line_read #(
+      .tram_cmd_t     (tram_cmd_t),
+      .tram_rsp_t     (tram_rsp_t),
+      .LINE_FIFO_DEPTH(LINE_FIFO_DEPTH),
+      .FAST_FIRST_READ(FAST_FIRST_READ),
+      .OFF_W          ($bits(pre_desc_q.ip_off))
+  ) u_line_read (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fast_go       (fast_ok),
+      .head_go       (head_go),
+      .host_go       (host_go),
+      .fast_tmpl     (pre_tmpl_q),
+      .head_tmpl     (head_order.tmpl),
+      .frame_tmpl    (tmpl_q),
+      .frame_body    (frame_body),
+      .frame_host    (frame_host_q),
+      .rd_next       (rd_next_q),
+      .last_line     (last_line_q),
+      .line_count    (line_count),
+      .body_read     (body_read),
+      .host_read     (host_read),
+      .frame_inflight(frame_inflight),
+      .pre_want      (pre_want),
+      .pre_second    (pre_second),
+      .pre_tmpl      (tmpl_pre.tmpl),
+      .pre_start     (pre_start),
+      .tram_cmd      (tram_cmd),
+      .tram_rsp      (tram_rsp),
+      .host_line_data(host_line_data),
+      .line_push     (line_push),
+      .push_pre      (push_pre),
+      .push_index    (push_index),
+      .push_data     (push_data),
+      .frame_ip_off  (ctx_q.desc.ip_off),
+      .frame_udp_off (ctx_q.desc.udp_off),
+      .pre_ip_off    (pre_desc_q.ip_off),
+      .pre_udp_off   (pre_desc_q.udp_off),
+      .ip_csum       (ip_csum_q),
+      .udp_csum      (udp_csum_q)
+  );
+
+  assign line_wdata.pre   = push_pre;
+  assign line_wdata.index = push_index;
+  assign line_wdata.data  = push_data;
 
   // patch stage
 
@@ -689,101 +527,57 @@ module af_tx_framer
     end
   end
 
-  // CRC
-  logic [31:0] crc;
-  logic crc_done;
-
-  af_tx_crc u_crc (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .in_valid(patch_go),
-      .in_first(line_head.index == '0),
-      .in_last (line_last),
-      .in_data (line_out),
-      .in_bytes(line_bytes),
-      .crc     (crc),
-      .crc_done(crc_done)
-  );
-
-  // Bytes of the block that also carries the first FCS byte. The last line is patched the same in
-  // every cycle it waits at the head, so it is taken without waiting for the patch decision.
-  logic [BLOCK_BYTES-1:0][7:0] tail_data_q;
-
-  always_ff @(posedge clk) begin
-    if (line_valid && line_last) begin
-      if (len_q[3]) begin
-        tail_data_q <= line_out[LINE_BYTES-1:BLOCK_BYTES];
-      end else begin
-        tail_data_q <= line_out[BLOCK_BYTES-1:0];
-      end
-    end
-  end
-
-  // tail: FCS, terminate and idle gap
-  txblk_t [2:0] tail_blk;
-  logic tail_three;
-
-  af_tx_tail #(
-      .txblk_t(txblk_t)
-  ) u_tail (
-      .rest      (len_q[2:0]),
-      .data      (tail_data_q),
-      .crc       (crc),
-      .order     (!frame_host_q),
-      .qidx      (qidx_q),
-      .stamp     (stamp_q),
-      .tail_blk  (tail_blk),
-      .tail_three(tail_three)
-  );
-
+  // block writes
+  logic line_first;
+  logic frame_lines;
+  logic frame_fcs;
+  logic frame_end;
+  logic frame_order;
   logic tail_first_go;
   logic tail_end_go;
+  logic tail_three;
   logic start_go;
 
-  assign tail_first_go = (state_q == ST_FCS) && crc_done && room_two;
-  assign tail_end_go = (state_q == ST_END) && room_one;
-  assign start_go = start_pending_q && (line_valid || (inflight_q == IF_FRAME)) && room_one;
+  assign line_first  = (line_head.index == '0);
+  assign frame_lines = frame_body || idle;
+  assign frame_fcs   = (state_q == ST_FCS);
+  assign frame_end   = (state_q == ST_END);
+  assign frame_order = !frame_host_q;
 
-  // stream write
-
-  txblk_t start_blk;
-
-  always_comb begin
-    start_blk = make_blk(BLOCK_START, !frame_host_q, qidx_q, stamp_q);
-    start_blk.start = 1'b1;
-  end
-
-  always_comb begin
-    write_count = '0;
-    if (start_go) begin
-      write_count = 2'd1;
-    end else if (patch_go) begin
-      write_count = line_blocks;
-    end else if (tail_first_go) begin
-      write_count = 2'd2;
-    end else if (tail_end_go) begin
-      write_count = 2'd1;
-    end
-  end
-
-  // The blocks are picked from registers alone, because the stream stores them only on a count.
-  // A start block is pending ahead of its frame's lines, and a pre-read line is patched when idle.
-  always_comb begin
-    write_blk = '0;
-    if (start_pending_q) begin
-      write_blk[0] = start_blk;
-    end else if ((state_q == ST_BODY) || (state_q == ST_IDLE)) begin
-      write_blk[0] =
-          make_blk(data_block(line_out[BLOCK_BYTES-1:0]), cur_order, cur_qidx, cur_stamp);
-      write_blk[1] =
-          make_blk(data_block(line_out[LINE_BYTES-1:BLOCK_BYTES]), cur_order, cur_qidx, cur_stamp);
-    end else if (state_q == ST_FCS) begin
-      write_blk[0] = tail_blk[0];
-      write_blk[1] = tail_blk[1];
-    end else begin
-      write_blk[0] = tail_blk[2];
-    end
-  end
+  af_tx_block_write #(
+      .txblk_t(txblk_t)
+  ) u_block_write (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .frame_lines   (frame_lines),
+      .frame_fcs     (frame_fcs),
+      .frame_end     (frame_end),
+      .frame_order   (frame_order),
+      .frame_qidx    (qidx_q),
+      .frame_stamp   (stamp_q),
+      .frame_rest    (len_q[BYTE_W-1:0]),
+      .start_pending (start_pending_q),
+      .line_valid    (line_valid),
+      .frame_inflight(frame_inflight),
+      .patch_go      (patch_go),
+      .line_first    (line_first),
+      .line_last     (line_last),
+      .line_out      (line_out),
+      .line_bytes    (line_bytes),
+      .line_blocks   (line_blocks),
+      .line_order    (cur_order),
+      .line_qidx     (cur_qidx),
+      .line_stamp    (cur_stamp),
+      .start_go      (start_go),
+      .tail_first_go (tail_first_go),
+      .tail_end_go   (tail_end_go),
+      .tail_three    (tail_three),
+      .room_one      (room_one),
+      .room_two      (room_two),
+      .stream_idle   (stream_idle),
+      .blk           (blk),
+      .blk_take      (blk_take)
+  );
 
   // frame state
 
@@ -891,7 +685,7 @@ module af_tx_framer
 
   logic unused_inputs;
 
-  assign unused_inputs = ^{fire.fid, head_order.fid, tram_q.valid};
+  assign unused_inputs = ^{fire.fid, head_order.fid};
 
   // checks
 
@@ -902,20 +696,6 @@ module af_tx_framer
   a_fast_idle :
   assert property (@(posedge clk) disable iff (!rst_n) fast_ok |-> stream_idle && line_count == 1)
   else $error("af_tx_framer: fast start with blocks pending");
-
-  a_one_writer :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {start_go, patch_go, tail_first_go, tail_end_go}
-  ))
-  else $error("af_tx_framer: two stream writers in one cycle");
-
-  a_write_source :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (!start_go || start_pending_q)
-    && (!patch_go || (!start_pending_q && ((state_q == ST_BODY) || (state_q == ST_IDLE))))
-    && (!tail_first_go || (!start_pending_q && (state_q == ST_FCS)))
-    && (!tail_end_go || (!start_pending_q && (state_q == ST_END))))
-  else $error("af_tx_framer: stream write from a source the block select does not pick");
 
   a_line_room :
   assert property (@(posedge clk) disable iff (!rst_n) line_push |-> !line_full)
@@ -936,10 +716,6 @@ module af_tx_framer
   assert property (@(posedge clk) disable iff (!rst_n) head_pre |-> line_valid)
   else $error("af_tx_framer: decide phase without the pre-read line");
 
-  a_pre_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) pre_second |-> !tram_frame_read && !host_read)
-  else $error("af_tx_framer: pre-read collides with a frame read");
-
   a_udp_sum_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
     patch_go && cur_order && udp_csum_here |-> udp_sum_valid_q && !line_head.pre)
@@ -952,15 +728,6 @@ module af_tx_framer
                              || start_ctx.desc.patch_qty || start_ctx.desc.patch_instr
                              || start_ctx.desc.patch_seq)))
   else $error("af_tx_framer: checksum at an odd offset");
-
-  a_tram_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    tram_pending_q |-> tram_wait_q < TRAM_WAIT_W'(TRAM_LIMIT - 2))
-  else $error("af_tx_framer: template RAM command not served in time");
-
-  a_tram_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) tram_cmd.valid |-> !tram_pending_q)
-  else $error("af_tx_framer: template RAM command while one is pending");
 
   a_ip_id_copy :
   assert property (@(posedge clk) disable iff (!rst_n) fast_ok || head_go |-> ip_id_q == ip_id)

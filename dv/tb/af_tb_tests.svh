@@ -861,9 +861,24 @@ task automatic test_host();
         repeat ($urandom_range(600, 100)) @(posedge clk);
       end
     end
+    begin
+      // template RAM writes to an idle template while host frames stream
+      for (int round = 0; round < 4; round++) begin
+        load_template(5, 120 + 40 * round);
+        reg_write(addr(R_TD_CTRL, 5), (120 + 40 * round) << 16);
+        repeat ($urandom_range(400, 50)) @(posedge clk);
+      end
+      load_template(5, 200);
+    end
   join
   settle(3000);
   for (int i = 0; i < 24; i++) expect_outcome(next_trigger - 24 + i, GOOD, "order among host frames");
+
+  // the template written during host traffic sends its order intact
+  arm(instr + 100, 5);
+  id = trigger_frame(instr + 100, 16, 0, frame_id);
+  settle();
+  expect_outcome(id, GOOD, "order of a template written while host frames were sent");
   if (host_frames_seen != expected_sent) begin
     fail($sformatf("%0d host frames sent, %0d expected under the cap", host_frames_seen, expected_sent));
   end
@@ -1170,6 +1185,15 @@ task automatic test_regs();
   reg_write(addr(R_TD_OFFSETS, 1), ORDER_PRICE_OFF | (ORDER_QTY_OFF << 8) | (ORDER_INSTR_OFF << 16) | (ORDER_SEQ_OFF << 24));
   reg_read(addr(R_FLAGS), data);
   if (data[2]) fail("TD_OFFSETS write refused once the template was idle");
+
+  // an entry read back through the read command, reserved bits zero
+  table_command(32'h0012_3456, OP_WRITE_DISARM, 3, 32'h00AB_CDEF, 64'h8000_0012_3456_789A, 1, 2);
+  table_command(32'h0012_3456, OP_READ, 0, 0, 0, 0, 2);
+  reg_expect(addr(R_TT_RDATA, 0), 32'h3456_789A, "TT_RDATA[0] after a read");
+  reg_expect(addr(R_TT_RDATA, 1), 32'h8000_0012, "TT_RDATA[1] after a read");
+  reg_expect(addr(R_TT_RDATA, 2), 32'h0012_3456, "TT_RDATA[2] after a read");
+  reg_expect(addr(R_TT_RDATA, 3), 32'h93AB_CDEF, "TT_RDATA[3] after a read");
+  reg_expect(addr(R_TT_RARM), 0, "TT_RARM after a read of a disarmed entry");
 
   // an order, then the clear
   arm(32'hB000);
