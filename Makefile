@@ -9,12 +9,12 @@ VERILATOR ?= verilator
 SLANG ?= slang
 JOBS ?= 4
 
-.PHONY: all ci tools-check lint lint-verilator lint-slang elab test
+.PHONY: all ci tools-check lint lint-verilator lint-slang elab test mutants
 
 all: lint elab test
 
 # the CI command
-ci: tools-check lint elab test
+ci: tools-check lint elab test coverage formal mutants
 
 tools-check:
 	@$(tools_check)
@@ -38,5 +38,10 @@ elab:
 test:
 	JOBS=$(JOBS) BUILD=$(BUILD) bash dv/run_tests.sh
 
+# every mutant, each against the test named in its row
+mutants:
+	LISTS=dv/mutants/tests.list JOBS=$(JOBS) BUILD=$(BUILD) bash dv/run_tests.sh
+
 # unit and top-level test fragments, each adding its own targets
+include syn/synth.mk
 include $(sort $(wildcard dv/*/test.mk dv/unit/*/test.mk))

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Runs every test listed in dv/**/tests.list and reports one line each.
+# Runs every test in the given lists (LISTS, default the unit, model and top-level lists) and
+# reports one line each.
 # A list line is "<make target>" or "<make target> xfail <reason>"; an expected failure is
 # reported but does not fail the run, and a listed test that cannot run counts as failed.
 set -u
@@ -9,7 +10,8 @@ logs="$build/test-logs"
 mkdir -p "$logs"
 rm -f "$logs"/*.result
 
-mapfile -t lists < <(find dv -name tests.list | sort)
+default_lists="dv/model/tests.list dv/unit/*/tests.list dv/tb/tests.list"
+mapfile -t lists < <(for list in ${LISTS:-$default_lists}; do [ -f "$list" ] && echo "$list"; done)
 if [ "${#lists[@]}" -eq 0 ]; then
   echo "no test lists found"
   exit 1

@@ -37,6 +37,7 @@ module af_feed_walk
   localparam int unsigned FEED_HDR = 8;
   localparam int unsigned MSG_MIN = 8;
   localparam int unsigned ROOM_W = LEN_W + 1;
+  localparam logic [BEAT_BYTES-1:0] LANE_0 = 1;
 
   typedef logic [LEN_W-1:0] len_t;
   typedef logic [ROOM_W-1:0] room_t;
@@ -66,6 +67,21 @@ module af_feed_walk
     return len_t'(sum[IDX_W-1:0]);
   endfunction
 
+  // Lane of the length high byte for a next start at rel, decoded beside each value of rel so the
+  // late pick between them is the last step. The beat's byte count is only compared, never
+  // subtracted, in the version for a position still relative to this beat.
+  function automatic logic [BEAT_BYTES-1:0] hot_of(input len_t rel);
+    for (int j = 0; j < int'(BEAT_BYTES); j++) begin
+      hot_of[j] = (rel + len_t'(1)) == len_t'(j);
+    end
+  endfunction
+
+  function automatic logic [BEAT_BYTES-1:0] hot_after(input len_t rel, input logic [IDX_W:0] bytes);
+    for (int j = 0; j < int'(BEAT_BYTES); j++) begin
+      hot_after[j] = (rel + len_t'(1) - len_t'(j)) == len_t'(bytes);
+    end
+  endfunction
+
   // the lowest enabled template of this type, matched on the type byte before the walk decides
   function automatic logic [NUM_MSG_TMPL-1:0] pick_of(input logic [7:0] type_byte);
     logic taken;
@@ -82,6 +98,7 @@ module af_feed_walk
   logic active_q;
   len_t next_q;
   len_t rel_q;
+  logic [BEAT_BYTES-1:0] hot_q;
   logic have_lo_q;
   logic [7:0] lo_q;
   logic ptype_q;
@@ -103,6 +120,7 @@ module af_feed_walk
   len_t pstart_d;
   len_t plen_d;
   len_t rel_d;
+  logic [BEAT_BYTES-1:0] hot_d;
   room_t room_d;
   logic overflow;
 
@@ -155,9 +173,15 @@ module af_feed_walk
     end
     room_start_less = room_start - room_t'(1);
 
-    // lane 0 takes a low byte held from the previous beat
+    // A single-step walk keeps the lane of its next length high byte as a registered one-hot, so
+    // the pick needs no compare of the position. Lane 0 takes a low byte held from the previous
+    // beat.
     for (int j = 0; j < int'(BEAT_BYTES); j++) begin
-      first_hot[j]  = (start_rel + len_t'(1)) == len_t'(j);
+      if (STEPS == 1) begin
+        first_hot[j] = hot_q[j];
+      end else begin
+        first_hot[j] = (start_rel + len_t'(1)) == len_t'(j);
+      end
       cand_len[j]   = {data[j], (j == 0) ? lo_q : data[(j+int'(BEAT_BYTES)-1)%int'(BEAT_BYTES)]};
       cand_short[j] = cand_len[j] < 16'(MSG_MIN);
       cand_over[j]  = runs_over(cand_len[j], room_start);
@@ -242,6 +266,7 @@ module af_feed_walk
     near = start_rel;
     // the next beat starts where this one ends, since only a start of frame leaves a gap
     rel_d = start_rel - len_t'(beat_bytes);
+    hot_d = hot_after(start_rel, beat_bytes);
     room = room_start;
     room_less = room_start_less;
     at_end = room == room_t'(0);
@@ -294,12 +319,14 @@ module af_feed_walk
             if (step == 0) begin
               next_d  = first_next;
               rel_d   = first_rel;
+              hot_d   = hot_after(start_rel + len_t'(first_len), beat_bytes);
               near    = first_near;
               at_end  = first_end;
               at_last = first_last;
             end else begin
               next_d  = next_d + len_t'(length);
               rel_d   = rel_d + len_t'(length);
+              hot_d   = hot_of(rel_d);
               near    = skip(near[IDX_W:0], length);
               at_end  = length == 16'(room[LEN_W-1:0]);
               at_last = length == 16'(room_less[LEN_W-1:0]);
@@ -338,6 +365,7 @@ module af_feed_walk
     if (STEPS == 1 && first) begin
       next_d = len_t'(FEED_HDR);
       rel_d  = len_t'(FEED_HDR) - offset - len_t'(beat_bytes);
+      hot_d  = hot_after(len_t'(FEED_HDR) - offset, beat_bytes);
       room_d = room_t'({1'b0, pay_len}) - room_t'(FEED_HDR);
     end
 
@@ -357,6 +385,7 @@ module af_feed_walk
       active_q <= 1'b0;
       next_q <= '0;
       rel_q <= '0;
+      hot_q <= '0;
       have_lo_q <= 1'b0;
       lo_q <= '0;
       ptype_q <= 1'b0;
@@ -369,6 +398,7 @@ module af_feed_walk
       active_q <= active_d;
       next_q <= next_d;
       rel_q <= rel_d;
+      hot_q <= hot_d;
       have_lo_q <= have_lo_d;
       lo_q <= lo_d;
       ptype_q <= ptype_d;
@@ -407,6 +437,14 @@ module af_feed_walk
   a_beat_position :
   assert property (p_beat_position)
   else $error("walk position out of step with the beat offset");
+
+  property p_hot_lane;
+    @(posedge clk) disable iff (!rst_n)
+      (act && started_q) |-> (hot_q == (LANE_0 << (rel_q + len_t'(1))));
+  endproperty
+  a_hot_lane :
+  assert property (p_hot_lane)
+  else $error("registered lane of the next length out of step with the walk position");
 
   // the first step takes a held low byte only from lane -1
   property p_held_low_lane;

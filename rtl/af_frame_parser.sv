@@ -2,11 +2,13 @@
 //
 // Every beat is placed in its frame by byte offset. Header fields are read from the current beat
 // or from registers that hold the frame's bytes 12 to 41, so a field at any alignment resolves in
-// the beat that completes it. Values that always come from an earlier beat (the IHL for the UDP
-// header, the L2 length for the payload, the length prediction) are taken from registers to keep
-// the beat's logic short. Causes go to the verdict as soon as they are known, and the walk follows
-// the feed message lengths so that the feed framer gets each message's start, length and type one
-// beat ahead of its fields.
+// the beat that completes it. Values that always come from an earlier beat (the IHL and the header
+// end for the UDP header, the IP payload length, the length prediction) are taken from registers,
+// and so are the lane selects of the header bytes, to keep the beat's logic short. Frame state is
+// cleared at the frame end rather than at the next start, so the start flag stays off the beat's
+// paths. Causes go to the verdict as soon as they are known, and the walk follows the feed message
+// lengths so that the feed framer gets each message's start, length and type one beat ahead of
+// its fields.
 module af_frame_parser
   import af_pkg::*;
 #(
@@ -31,11 +33,15 @@ module af_frame_parser
 );
 
   localparam int unsigned IDX_W = $clog2(BEAT_BYTES);
+  localparam int unsigned ALIGN = 4;
+  localparam int unsigned ALIGN_W = $clog2(ALIGN);
+  localparam int unsigned GROUPS = BEAT_BYTES / ALIGN;
   localparam int unsigned WALK_SLOTS = BEAT_BYTES / 8;
   localparam int unsigned CAP_FIRST = 12;
   localparam int unsigned CAP_LAST = 41;
   localparam int unsigned PRED_W = 18;
-  localparam int unsigned CSUM_W = 21;
+  localparam int unsigned CSUM_W = 16;
+  localparam int unsigned WORDS = BEAT_BYTES / 2;
   localparam int unsigned MIN_FRAME = 64;
   localparam int unsigned ETH_HDR = 14;
   localparam int unsigned TAG_BYTES = 4;
@@ -51,10 +57,7 @@ module af_frame_parser
 
   typedef logic [LEN_W-1:0] len_t;
   typedef logic signed [LEN_W+1:0] hdr_pos_t;
-
-  function automatic logic byte_here(input len_t rel, input logic [BEAT_BYTES-1:0] keep_bits);
-    return (rel < len_t'(BEAT_BYTES)) && keep_bits[rel[IDX_W-1:0]];
-  endfunction
+  typedef logic signed [PRED_W:0] gap_t;
 
   function automatic logic [7:0] byte_at(input logic [IDX_W-1:0] index,
                                          input logic [BEAT_BYTES-1:0][7:0] data);
@@ -63,6 +66,14 @@ module af_frame_parser
 
   function automatic logic is_tag(input logic [15:0] value);
     return (value == ETH_VLAN) || (value == ETH_QINQ);
+  endfunction
+
+  // 3:2 adder modulo 0xFFFF: sum, then carry with bit 15 rotated into bit 0
+  function automatic logic [1:0][CSUM_W-1:0] add3(
+      input logic [CSUM_W-1:0] a, input logic [CSUM_W-1:0] b, input logic [CSUM_W-1:0] c);
+    logic [CSUM_W-1:0] carry;
+    carry = (a & b) | (a & c) | (b & c);
+    return {{carry[CSUM_W-2:0], carry[CSUM_W-1]}, a ^ b ^ c};
   endfunction
 
   function automatic len_t l2_bytes(input logic [1:0] tag_count);
@@ -78,14 +89,14 @@ module af_frame_parser
   af_cause_t seen_q;
   logic [CAP_LAST:CAP_FIRST][7:0] cap_q;
   logic [3:0][7:0] udp_q;
-  logic [CSUM_W-1:0] csum_q;
+  logic [16:0] ip_payload_q;
+  logic [1:0][CSUM_W-1:0] csum_q;
   hdr_pos_t [MAX_TAGS:0] hdr_from_q;
   hdr_pos_t [MAX_TAGS:0] hdr_to_q;
   logic group_q;
   logic [1:0] tags_q;
   logic [3:0] ihl_q;
   logic ver_seen_q;
-  len_t udp_base_q;
   len_t walk_offset_q;
   logic pred_known_q;
   logic [PRED_W-1:0] expected_q;
@@ -107,11 +118,10 @@ module af_frame_parser
   logic sof_raw;
   logic [BEAT_BYTES-1:0] keep_here;
   logic [BEAT_BYTES-1:0] keep_cut;
-  logic base_odd;
-  len_t count_before;
+  logic [IDX_W:0] run_end;
   logic [IDX_W:0] nbytes;
   logic [LEN_W:0] count_raw;
-  len_t count_after;
+  len_t count_sum;
   logic giant_cut;
   len_t frame_max;
   len_t room;
@@ -127,23 +137,28 @@ module af_frame_parser
     sof = beat.valid && beat.sof;
     sof_raw = beat.sof;
     act = sof || (beat.valid && open_q && !discard_q);
-    base_odd = sof_raw ? beat.sof_idx[0] : count_q[0];
-    count_before = sof_raw ? '0 : count_q;
     fid_now = sof ? fid_next_q : fid_q;
-    seen_base = sof_raw ? '0 : seen_q;
-    ver_seen = !sof_raw && ver_seen_q;
+    seen_base = seen_q;
+    ver_seen = ver_seen_q;
 
-    nbytes = '0;
+    // The kept lanes are one run that starts at lane 0 or at the start lane, so the byte count
+    // is the end of the run less its start, with no adder tree over the keep.
+    run_end = '0;
     for (int k = 0; k < int'(BEAT_BYTES); k++) begin
-      nbytes = nbytes + (IDX_W + 1)'(beat.keep[k]);
+      if (beat.keep[k] && ((k == int'(BEAT_BYTES) - 1) || !beat.keep[(k+1)%int'(BEAT_BYTES)])) begin
+        run_end = run_end | (IDX_W + 1)'(unsigned'(k + 1));
+      end
     end
-    frame_max   = sof_raw ? max_frame : max_frame_q;
-    count_raw   = {1'b0, count_before} + (LEN_W + 1)'(nbytes);
-    giant_cut   = act && (count_raw > {1'b0, frame_max});
-    count_after = giant_cut ? frame_max : count_raw[LEN_W-1:0];
+    nbytes = run_end - (sof_raw ? (IDX_W + 1)'(beat.sof_idx) : '0);
+    frame_max = sof_raw ? max_frame : max_frame_q;
+    count_raw = {1'b0, count_q} + (LEN_W + 1)'(nbytes);
+    // A start of frame beat finds the room at its maximum, so it is never cut. The count is not
+    // held at the maximum on a cut, because the frame end then clears all that it feeds.
+    giant_cut = act && (room_q < len_t'(BEAT_BYTES)) && beat.keep[room_q[IDX_W-1:0]];
+    count_sum = count_raw[LEN_W-1:0];
 
     for (int k = 0; k < int'(BEAT_BYTES); k++) begin
-      keep_here[k] = beat.keep[k] && (sof_raw || (len_t'(unsigned'(k)) < room_q));
+      keep_here[k] = beat.keep[k] && (len_t'(unsigned'(k)) < room_q);
     end
     keep_cut = act ? keep_here : '0;
 
@@ -155,32 +170,44 @@ module af_frame_parser
   // fixed header bytes
   logic [CAP_LAST:CAP_FIRST][7:0] view;
   logic [CAP_LAST:CAP_FIRST] got;
-  logic [CAP_LAST:CAP_FIRST] in_next;
+  logic [CAP_LAST:CAP_FIRST][GROUPS-1:0] sel_next;
   logic [CAP_LAST:CAP_FIRST] past_next;
-  logic [CAP_LAST:CAP_FIRST] in_next_q;
-  logic [CAP_LAST:CAP_FIRST] past_next_q;
-  logic [CAP_LAST:CAP_FIRST][IDX_W-1:0] lane_next;
-  logic [CAP_LAST:CAP_FIRST][IDX_W-1:0] lane_q;
+  logic [BEAT_BYTES-1:0] sof_at;
+  logic [CAP_LAST:CAP_FIRST][GROUPS-1:0] sel_q;
+  logic [CAP_LAST:CAP_FIRST] past_q;
 
-  // Where each header byte falls in the next beat, if it does, is registered, so the beat needs
-  // no compare or subtract of the count, whose bits would otherwise drive every position.
+  // Each header byte has a one-hot lane select for the next beat, registered, so the beat needs no
+  // compare or subtract of the count, whose bits would otherwise drive every position. A start of
+  // frame beat places its bytes by the start lane, and the selects were cleared at the last frame
+  // end. The header bytes lie below the shortest maximum length, so the raw keep is enough here.
+  // A frame starts at byte 0 or 4 of a block and every beat but its last ends on a block, so a
+  // byte only ever takes the lanes of its own position modulo 4.
   always_comb begin
+    for (int k = 0; k < int'(BEAT_BYTES); k++) begin
+      sof_at[k] = sof_raw && (beat.sof_idx == IDX_W'(unsigned'(k)));
+    end
+
     for (int position = int'(CAP_FIRST); position <= int'(CAP_LAST); position++) begin
-      logic [IDX_W-1:0] lane;
-      logic hit;
-      in_next[position] = (count_after <= len_t'(position))
-                        && (len_t'(position) - count_after < len_t'(BEAT_BYTES));
-      past_next[position] = count_after > len_t'(position);
-      lane_next[position] = IDX_W'(len_t'(position) - count_after);
-      if (sof_raw && (position < int'(BEAT_BYTES))) begin
-        lane = IDX_W'(unsigned'(position)) + beat.sof_idx;
-        hit  = byte_here(len_t'(position) + len_t'(beat.sof_idx), keep_here);
-      end else begin
-        lane = lane_q[position];
-        hit  = !sof_raw && in_next_q[position] && keep_here[lane];
+      logic [BEAT_BYTES-1:0] hit;
+      logic [7:0] picked;
+      past_next[position] = count_sum > len_t'(position);
+      hit = '0;
+      for (int g = 0; g < int'(GROUPS); g++) begin
+        int k;
+        k = position % int'(ALIGN) + g * int'(ALIGN);
+        sel_next[position][g] = (k <= position) && (count_sum == len_t'(position - k));
+        hit[k] = sel_q[position][g];
+        if (k >= position) begin
+          hit[k] = hit[k] || sof_at[k-position];
+        end
+        hit[k] = hit[k] && beat.keep[k];
       end
-      view[position] = hit ? byte_at(lane, beat.data) : cap_q[position];
-      got[position]  = hit || (!sof_raw && past_next_q[position]);
+      picked = '0;
+      for (int k = 0; k < int'(BEAT_BYTES); k++) begin
+        picked = picked | (hit[k] ? beat.data[k] : '0);
+      end
+      view[position] = (hit != '0) ? picked : cap_q[position];
+      got[position]  = (hit != '0) || past_q[position];
     end
   end
 
@@ -191,7 +218,6 @@ module af_frame_parser
   logic [15:0] ether_type;
   logic [1:0] tags;
   logic [MAX_TAGS:0] tag_hot;
-  len_t l2_len;
   logic ipv4;
 
   always_comb begin
@@ -211,7 +237,6 @@ module af_frame_parser
       tags = 2'd0;
     end
     tag_hot = {tag2, tag1 && !tag2, !tag1};
-    l2_len = l2_bytes(tags);
     ipv4 = act && type_known && (ether_type == ETH_IPV4);
   end
 
@@ -238,10 +263,10 @@ module af_frame_parser
   logic ver_here;
   logic total_here;
   logic [3:0] ihl;
-  logic [3:0] ihl_late;
-  logic [15:0] total_len;
+  hdr_pos_t end_rel;
+  logic [IDX_W-1:0] end_lane;
+  logic [16:0] ip_payload_next;
   logic [31:0] dst_addr;
-  len_t ip_hdr_len;
   logic ip_complete;
   logic fmt_bad;
   logic total_bad;
@@ -268,12 +293,29 @@ module af_frame_parser
     end
   end
 
+  // The IP payload length is worked out for every tag count, and the tag count settled in this
+  // beat picks one.
+  always_comb begin
+    ip_payload_next = '0;
+    for (int unsigned t = 0; t <= MAX_TAGS; t++) begin
+      logic [3:0] ihl_at;
+      ihl_at = 4'(ip_byte(2'(t), view, 0));
+      if (tag_hot[t]) begin
+        ip_payload_next = ip_payload_next |
+            ({1'b0, ip_byte(2'(t), view, 2), ip_byte(2'(t), view, 3)} -
+             {11'd0, (ihl_at < IHL_MIN) ? IHL_MIN : ihl_at, 2'b00});
+      end
+    end
+  end
+
   always_comb begin
     ver_here = ipv4 && ip_got(tags, got, 0);
     total_here = ipv4 && ip_got(tags, got, 3);
 
     ihl = 4'(ip_byte(tags, view, 0));
-    total_len = {ip_byte(tags, view, 2), ip_byte(tags, view, 3)};
+    // the header end, registered for the tag count known since an earlier beat
+    end_rel = hdr_to_q[tags_q];
+    end_lane = IDX_W'(unsigned'(end_rel));
     // the address is never in the beat that settles the tags
     dst_addr = {
       ip_byte(tags_q, view, 16),
@@ -282,64 +324,93 @@ module af_frame_parser
       ip_byte(tags_q, view, 19)
     };
 
-    // Bytes past the first 20 of the IPv4 header, and the UDP header, always come in a later beat
-    // than the IHL, so they use the registered IHL and keep the same-beat IHL off those paths.
-    ihl_late = (ihl_q < IHL_MIN) ? IHL_MIN : ihl_q;
-    ip_hdr_len = len_t'({ihl_late, 2'b00});
-    ip_complete = ipv4 && ver_seen && (count_after >= l2_bytes(tags_q) + ip_hdr_len);
+    // The last IPv4 header byte always comes in a later beat than the IHL, so its position is
+    // registered and the same-beat IHL stays off this path.
+    ip_complete = ipv4 && ver_seen && ((end_rel <= 0)
+                || ((end_rel <= hdr_pos_t'(BEAT_BYTES)) && keep_here[end_lane - IDX_W'(1'b1)]));
     fmt_bad = ipv4 && ((fmt_bad_at & tag_hot) != '0);
     total_bad = ipv4 && ((total_bad_at & tag_hot) != '0);
   end
 
-  // IPv4 header checksum: the words of each beat are summed under a mask for each possible L2
-  // length, and the carries are folded only at the check
-  logic [CSUM_W-1:0] csum_sum;
+  // IPv4 header checksum
+  logic [1:0][CSUM_W-1:0] csum_sum;
   logic csum_bad;
   logic [MAX_TAGS:0][BEAT_BYTES-1:0] in_hdr;
+  hdr_pos_t [MAX_TAGS:0] hdr_start;
+  hdr_pos_t [MAX_TAGS:0] hdr_end;
   hdr_pos_t [MAX_TAGS:0] hdr_from;
   hdr_pos_t [MAX_TAGS:0] hdr_to;
+  len_t walk_offset_next;
 
-  // The header bounds of the next beat are registered relative to its lane 0, so the mask is a
-  // compare with a constant. A start of frame beat holds no byte past the first 20 of the header.
+  // The header bounds are kept relative to lane 0 of the next beat and registered, so the lane
+  // mask of a beat is a compare of registers with constants. A start of frame beat holds no byte
+  // past the first 20 of the header. The raw keep is enough for the words, because a header cut
+  // at the maximum length is never complete.
   always_comb begin
+    walk_offset_next = '0;
     for (int unsigned t = 0; t <= MAX_TAGS; t++) begin
       logic [3:0] ihl_at;
       ihl_at = 4'(ip_byte(2'(t), view, 0));
-      hdr_from[t] = (sof_raw ? hdr_pos_t'(l2_bytes(2'(t))) : hdr_from_q[t]) - hdr_pos_t'(nbytes);
-      hdr_to[t] = hdr_from[t] + hdr_pos_t'({(ihl_at < IHL_MIN) ? IHL_MIN : ihl_at, 2'b00});
+      hdr_start[t] = sof_raw ? hdr_pos_t'(l2_bytes(2'(t))) : hdr_from_q[t];
+      hdr_end[t] = hdr_start[t] + hdr_pos_t'({(ihl_at < IHL_MIN) ? IHL_MIN : ihl_at, 2'b00});
+      hdr_from[t] = hdr_start[t] - hdr_pos_t'(nbytes);
+      hdr_to[t] = hdr_end[t] - hdr_pos_t'(nbytes);
+      if (tag_hot[t]) begin
+        walk_offset_next = walk_offset_next
+                         | len_t'(unsigned'(hdr_pos_t'(0) - hdr_to[t] - hdr_pos_t'(UDP_HDR)));
+      end
       for (int k = 0; k < int'(BEAT_BYTES); k++) begin
-        if (sof_raw) begin
-          in_hdr[t][k] = len_t'(unsigned'(k)) >= len_t'(beat.sof_idx) + l2_bytes(2'(t));
-        end else begin
-          in_hdr[t][k] = (hdr_pos_t'(k) >= hdr_from_q[t]) && (hdr_pos_t'(k) < hdr_to_q[t]);
+        in_hdr[t][k] = (hdr_pos_t'(k) >= hdr_from_q[t]) && (hdr_pos_t'(k) < hdr_to_q[t]);
+        if (k >= int'(l2_bytes(2'(t)))) begin
+          for (int j = 0; j <= k - int'(l2_bytes(2'(t))); j++) begin
+            in_hdr[t][k] = in_hdr[t][k] || sof_at[j];
+          end
         end
       end
     end
   end
 
-  // The beat is summed and checked for every tag count, and the tag count settled in this beat
-  // picks one sum and one check at the end. The frame position parity picks the high and low byte
-  // sums.
+  // The beat's header words and the running sum are added modulo 0xFFFF in carry-save form, with
+  // each carry out of bit 15 fed back into bit 0, for every tag count. The sum stays in that form
+  // between beats, and the header passes when the two vectors add to a multiple of 0xFFFF, so no
+  // carry chain is needed. An all-zero header would pass too, but its version has already failed.
   always_comb begin
-    logic [MAX_TAGS:0][1:0][11:0] lane_sum;
-    logic [MAX_TAGS:0][CSUM_W-1:0] sum_at;
+    logic [MAX_TAGS:0][WORDS-1:0][CSUM_W-1:0] word;
+    logic [MAX_TAGS:0][1:0][CSUM_W-1:0] part_a;
+    logic [MAX_TAGS:0][1:0][CSUM_W-1:0] part_b;
+    logic [MAX_TAGS:0][1:0][CSUM_W-1:0] part_c;
+    logic [MAX_TAGS:0][1:0][CSUM_W-1:0] part_d;
+    logic [MAX_TAGS:0][1:0][CSUM_W-1:0] part_e;
+    logic [MAX_TAGS:0][1:0][CSUM_W-1:0] part_f;
+    logic [MAX_TAGS:0][1:0][CSUM_W-1:0] part_g;
+    logic [MAX_TAGS:0][1:0][CSUM_W-1:0] pair;
     logic [MAX_TAGS:0] folds_at;
     for (int unsigned t = 0; t <= MAX_TAGS; t++) begin
-      lane_sum[t] = '0;
-      for (int k = 0; k < int'(BEAT_BYTES); k++) begin
-        if (keep_here[k] && in_hdr[t][k]) begin
-          lane_sum[t][k%2] = lane_sum[t][k%2] + 12'(beat.data[k]);
-        end
+      for (int w = 0; w < int'(WORDS); w++) begin
+        word[t][w] = {
+          (in_hdr[t][2*w] && beat.keep[2*w]) ? beat.data[2*w] : 8'd0,
+          (in_hdr[t][2*w+1] && beat.keep[2*w+1]) ? beat.data[2*w+1] : 8'd0
+        };
       end
-      sum_at[t] = (sof_raw ? '0 : csum_q) + {1'b0, lane_sum[t][base_odd], 8'd0}
-                + CSUM_W'(lane_sum[t][!base_odd]);
-      // a sum below 2^21 folds to 0xFFFF exactly when its low 16 bits plus its top 5 bits make
-      // 0xFFFF
-      folds_at[t] = (sum_at[t][15:5] == '1) && (sum_at[t][4:0] == ~sum_at[t][20:16]);
+
+      // ten terms to two
+      part_a[t] = add3(word[t][0], word[t][1], word[t][2]);
+      part_b[t] = add3(word[t][3], word[t][4], word[t][5]);
+      part_c[t] = add3(word[t][6], word[t][7], csum_q[0]);
+      part_d[t] = add3(part_a[t][0], part_a[t][1], part_b[t][0]);
+      part_e[t] = add3(part_b[t][1], part_c[t][0], part_c[t][1]);
+      part_f[t] = add3(part_d[t][0], part_d[t][1], part_e[t][0]);
+      part_g[t] = add3(part_f[t][0], part_f[t][1], part_e[t][1]);
+      pair[t] = add3(part_g[t][0], part_g[t][1], csum_q[1]);
+
+      folds_at[t] = ((pair[t][0] ^ pair[t][1]) == '1) || ((pair[t][0] & pair[t][1]) == '1)
+                  || ((pair[t][0] | pair[t][1]) == '0);
     end
     csum_sum = '0;
     for (int unsigned t = 0; t <= MAX_TAGS; t++) begin
-      csum_sum = csum_sum | (tag_hot[t] ? sum_at[t] : '0);
+      for (int h = 0; h < 2; h++) begin
+        csum_sum[h] = csum_sum[h] | (tag_hot[t] ? pair[t][h] : '0);
+      end
     end
     csum_bad = ip_complete && (ihl_q >= IHL_MIN) && ((folds_at & tag_hot) == '0);
   end
@@ -353,7 +424,13 @@ module af_frame_parser
   logic [PRED_W-1:0] expected;
   logic [PRED_W-1:0] padded_max;
   logic pad_allowed;
+  logic [PRED_W-1:0] allowed_max;
   logic pred_known;
+  gap_t expected_gap;
+  gap_t allowed_gap;
+  logic over_max;
+  logic at_expected;
+  logic past_expected;
   logic length_early;
   logic length_end;
 
@@ -373,13 +450,26 @@ module af_frame_parser
     end
     expected = ((short_at & tag_hot) != '0) ? PRED_W'(MIN_FRAME) : predicted;
     pad_allowed = (pad_at & tag_hot) != '0;
-    pred_known = !sof_raw && pred_known_q;
-    length_early = pred_known && (PRED_W'(count_after) > allowed_max_q);
+    allowed_max = pad_allowed ? padded_max : expected;
+    pred_known = pred_known_q;
+
+    // A giant ends at its maximum length. Every other beat compares its byte count with the
+    // bytes that were left before the expected and the largest allowed length.
+    expected_gap = gap_t'(expected_q) - gap_t'(count_q);
+    allowed_gap = gap_t'(allowed_max_q) - gap_t'(count_q);
+    if (giant_cut) begin
+      over_max = PRED_W'(max_frame_q) > allowed_max_q;
+      at_expected = PRED_W'(max_frame_q) == expected_q;
+      past_expected = PRED_W'(max_frame_q) >= expected_q;
+    end else begin
+      over_max = gap_t'(nbytes) > allowed_gap;
+      at_expected = gap_t'(nbytes) == expected_gap;
+      past_expected = gap_t'(nbytes) >= expected_gap;
+    end
+    length_early = pred_known && over_max;
     length_end = frame_end && ipv4
                && (!ip_complete || !pred_known
-                   || !((PRED_W'(count_after) == expected_q)
-                        || (pad_allowed_q && (PRED_W'(count_after) >= expected_q)
-                            && (PRED_W'(count_after) <= allowed_max_q))));
+                   || !(at_expected || (pad_allowed_q && past_expected && !over_max)));
   end
 
   // UDP header and group match
@@ -389,7 +479,7 @@ module af_frame_parser
   logic len_here;
   logic [15:0] udp_port;
   logic [15:0] udp_len;
-  logic [16:0] ip_payload;
+  logic [3:0] udp_here;
   logic udp_bad;
   logic group_now;
   logic group_hit;
@@ -398,16 +488,18 @@ module af_frame_parser
   always_comb begin
     udp_on = ipv4 && ver_seen && ((udp_ok_at & tag_hot) != '0);
     for (int c = 0; c < 4; c++) begin
-      len_t rel;
-      rel = udp_base_q + len_t'(c + 2) - count_q;
-      udp[c] = (!sof_raw && byte_here(rel, keep_here)) ? byte_at(IDX_W'(rel), beat.data) : udp_q[c];
+      logic [IDX_W-1:0] lane;
+      lane = end_lane + IDX_W'(unsigned'(c + 2));
+      udp_here[c] = (end_rel >= -hdr_pos_t'(c + 2))
+                  && (end_rel < hdr_pos_t'(BEAT_BYTES) - hdr_pos_t'(c + 2)) && keep_here[lane];
+      udp[c] = udp_here[c] ? byte_at(lane, beat.data) : udp_q[c];
     end
-    port_here = udp_on && (count_after > udp_base_q + len_t'(3));
-    len_here = udp_on && (count_after > udp_base_q + len_t'(5));
-    udp_port = {udp[0], udp[1]};
-    udp_len = {udp[2], udp[3]};
-    ip_payload = {1'b0, total_len} - {11'd0, ihl_late, 2'b00};
-    udp_bad = len_here && ({1'b0, udp_len} != ip_payload);
+    port_here = udp_on && (udp_here[1] || (end_rel < -hdr_pos_t'(3)));
+    len_here  = udp_on && (udp_here[3] || (end_rel < -hdr_pos_t'(5)));
+    udp_port  = {udp[0], udp[1]};
+    udp_len   = {udp[2], udp[3]};
+    // the UDP length is always a beat or more after the IP total length
+    udp_bad   = len_here && ({1'b0, udp_len} != ip_payload_q);
 
     group_now = 1'b0;
     for (int g = 0; g < int'(NUM_GROUPS); g++) begin
@@ -415,7 +507,7 @@ module af_frame_parser
                 | (cfg.group_en[g] && (cfg.group_addr[g] == dst_addr)
                    && (cfg.group_port[g] == udp_port));
     end
-    group_hit = port_here && (group_now || (!sof_raw && group_q));
+    group_hit = port_here && (group_now || group_q);
     feed = group_hit && len_here && !udp_bad && !(seen_base.ip_header || fmt_bad || total_bad)
          && !csum_bad;
   end
@@ -424,6 +516,7 @@ module af_frame_parser
   len_t pay_len;
   len_t walk_offset;
   logic [BEAT_BYTES-1:0] walk_keep;
+  len_t [BEAT_BYTES-1:0] lane_offset;
 
   always_comb begin
     if (udp_len < 16'(UDP_HDR)) begin
@@ -434,8 +527,13 @@ module af_frame_parser
       pay_len = len_t'(udp_len - 16'(UDP_HDR));
     end
     walk_offset = walk_offset_q;
+    // Each lane's payload offset is compared with the UDP length itself, so the payload length
+    // subtract and its clamp stay off the keep.
     for (int k = 0; k < int'(BEAT_BYTES); k++) begin
-      walk_keep[k] = len_here && keep_cut[k] && ((walk_offset + len_t'(k)) < pay_len);
+      lane_offset[k] = walk_offset + len_t'(k);
+      walk_keep[k] = len_here && keep_cut[k]
+                   && ({5'd0, lane_offset[k]} + 17'(UDP_HDR) < {1'b0, udp_len})
+                   && (lane_offset[k] < LEN_MAX);
     end
   end
 
@@ -477,7 +575,7 @@ module af_frame_parser
     found = '0;
     found.pcs = act && beat.err;
     found.giant = giant_cut;
-    found.runt = frame_end && (count_after < len_t'(MIN_FRAME));
+    found.runt = frame_end && (count_raw < (LEN_W + 1)'(MIN_FRAME));
     found.length = ipv4 && (length_early || length_end);
     found.ip_header = ipv4 && (fmt_bad || total_bad || csum_bad);
     found.udp_length = udp_bad;
@@ -493,13 +591,13 @@ module af_frame_parser
       fid_next_q <= '0;
       count_q <= '0;
       max_frame_q <= '0;
-      room_q <= '0;
+      room_q <= LEN_MAX;
       seen_q <= '0;
       cap_q <= '0;
-      in_next_q <= '0;
-      past_next_q <= '0;
-      lane_q <= '0;
+      sel_q <= '0;
+      past_q <= '0;
       udp_q <= '0;
+      ip_payload_q <= '0;
       csum_q <= '0;
       hdr_from_q <= '0;
       hdr_to_q <= '0;
@@ -507,7 +605,6 @@ module af_frame_parser
       tags_q <= '0;
       ihl_q <= '0;
       ver_seen_q <= 1'b0;
-      udp_base_q <= '0;
       walk_offset_q <= '0;
       pred_known_q <= 1'b0;
       expected_q <= '0;
@@ -529,15 +626,15 @@ module af_frame_parser
       end
 
       if (act) begin
-        count_q <= count_after;
+        count_q <= count_sum;
         max_frame_q <= frame_max;
         room_q <= room;
         seen_q <= seen_base | found;
         cap_q <= view;
-        in_next_q <= in_next;
-        past_next_q <= past_next;
-        lane_q <= lane_next;
+        sel_q <= sel_next;
+        past_q <= past_next;
         udp_q <= udp;
+        ip_payload_q <= ip_payload_next;
         csum_q <= csum_sum;
         hdr_from_q <= hdr_from;
         hdr_to_q <= hdr_to;
@@ -545,22 +642,37 @@ module af_frame_parser
         tags_q <= tags;
         ihl_q <= ihl;
         ver_seen_q <= ver_seen || ver_here;
-        udp_base_q <= l2_len + len_t'({(ihl < IHL_MIN) ? IHL_MIN : ihl, 2'b00});
-        walk_offset_q <= count_after - l2_len - len_t'({(ihl < IHL_MIN) ? IHL_MIN : ihl, 2'b00})
-                       - len_t'(UDP_HDR);
+        walk_offset_q <= walk_offset_next;
         pred_known_q <= pred_known || total_here;
         expected_q <= expected;
-        allowed_max_q <= pad_allowed ? padded_max : expected;
+        allowed_max_q <= allowed_max;
         pad_allowed_q <= pad_allowed;
+
+        // the next beat opens a frame, which finds its state cleared
+        if (frame_end) begin
+          count_q <= '0;
+          room_q <= LEN_MAX;
+          seen_q <= '0;
+          sel_q <= '0;
+          past_q <= '0;
+          csum_q <= '0;
+          hdr_from_q <= '0;
+          hdr_to_q <= '0;
+          group_q <= 1'b0;
+          ver_seen_q <= 1'b0;
+          pred_known_q <= 1'b0;
+        end
       end
     end
   end
 
   // outputs
+  gap_t remain_gap;
   logic [PRED_W-1:0] remain_full;
 
   always_comb begin
-    remain_full = (expected_q > PRED_W'(count_after)) ? (expected_q - PRED_W'(count_after)) : '0;
+    remain_gap  = expected_gap - gap_t'(nbytes);
+    remain_full = (remain_gap > 0) ? PRED_W'(unsigned'(remain_gap)) : '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -621,11 +733,15 @@ module af_frame_parser
 
       events <= '0;
       events[CNT_RX_FRAMES] <= sof;
-      events[CNT_FEED_FRAMES] <= group_hit && !(!sof && group_q);
+      events[CNT_FEED_FRAMES] <= group_hit && !group_q;
     end
   end
 
   // checks
+  if (WORDS != 8) begin : g_words_check
+    $error("the checksum adder tree takes 16-byte beats");
+  end
+
   property p_sof_closed;
     @(posedge clk) disable iff (!rst_n) (beat.valid && beat.sof) |-> !open_q;
   endproperty
@@ -654,6 +770,24 @@ module af_frame_parser
   a_frame_room :
   assert property (p_frame_room)
   else $error("bytes left before the maximum out of step with the count");
+
+  property p_keep_run;
+    @(posedge clk) disable iff (!rst_n) act |-> (int'(nbytes) == $countones(
+        beat.keep
+    ));
+  endproperty
+  a_keep_run :
+  assert property (p_keep_run)
+  else $error("kept lanes of a beat are not one run from its first lane");
+
+  // the capture selects and checksum words rely on block-aligned beats
+  property p_beat_aligned;
+    @(posedge clk) disable iff (!rst_n)
+      act |-> (sof ? (beat.sof_idx[ALIGN_W-1:0] == '0) : (count_q[ALIGN_W-1:0] == '0));
+  endproperty
+  a_beat_aligned :
+  assert property (p_beat_aligned)
+  else $error("beat starts off a 4-byte boundary of the frame");
 
   property p_count_limit;
     @(posedge clk) disable iff (!rst_n) open_q |-> (count_q <= max_frame_q);
