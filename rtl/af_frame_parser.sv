@@ -35,13 +35,10 @@ module af_frame_parser
   localparam int unsigned IDX_W = $clog2(BEAT_BYTES);
   localparam int unsigned ALIGN = 4;
   localparam int unsigned ALIGN_W = $clog2(ALIGN);
-  localparam int unsigned GROUPS = BEAT_BYTES / ALIGN;
   localparam int unsigned WALK_SLOTS = BEAT_BYTES / 8;
   localparam int unsigned CAP_FIRST = 12;
   localparam int unsigned CAP_LAST = 41;
   localparam int unsigned PRED_W = 18;
-  localparam int unsigned CSUM_W = 16;
-  localparam int unsigned WORDS = BEAT_BYTES / 2;
   localparam int unsigned MIN_FRAME = 64;
   localparam int unsigned ETH_HDR = 14;
   localparam int unsigned TAG_BYTES = 4;
@@ -68,14 +65,6 @@ module af_frame_parser
     return (value == ETH_VLAN) || (value == ETH_QINQ);
   endfunction
 
-  // 3:2 adder modulo 0xFFFF: sum, then carry with bit 15 rotated into bit 0
-  function automatic logic [1:0][CSUM_W-1:0] add3(
-      input logic [CSUM_W-1:0] a, input logic [CSUM_W-1:0] b, input logic [CSUM_W-1:0] c);
-    logic [CSUM_W-1:0] carry;
-    carry = (a & b) | (a & c) | (b & c);
-    return {{carry[CSUM_W-2:0], carry[CSUM_W-1]}, a ^ b ^ c};
-  endfunction
-
   function automatic len_t l2_bytes(input logic [1:0] tag_count);
     return len_t'(ETH_HDR) + len_t'(TAG_BYTES) * len_t'(tag_count);
   endfunction
@@ -87,12 +76,8 @@ module af_frame_parser
   logic [FID_W-1:0] fid_next_q;
   len_t count_q;
   af_cause_t seen_q;
-  logic [CAP_LAST:CAP_FIRST][7:0] cap_q;
   logic [3:0][7:0] udp_q;
   logic [16:0] ip_payload_q;
-  logic [1:0][CSUM_W-1:0] csum_q;
-  hdr_pos_t [MAX_TAGS:0] hdr_from_q;
-  hdr_pos_t [MAX_TAGS:0] hdr_to_q;
   logic group_q;
   logic [1:0] tags_q;
   logic [3:0] ihl_q;
@@ -168,48 +153,27 @@ module af_frame_parser
   end
 
   // fixed header bytes
+  logic [BEAT_BYTES-1:0] sof_at;
   logic [CAP_LAST:CAP_FIRST][7:0] view;
   logic [CAP_LAST:CAP_FIRST] got;
-  logic [CAP_LAST:CAP_FIRST][GROUPS-1:0] sel_next;
-  logic [CAP_LAST:CAP_FIRST] past_next;
-  logic [BEAT_BYTES-1:0] sof_at;
-  logic [CAP_LAST:CAP_FIRST][GROUPS-1:0] sel_q;
-  logic [CAP_LAST:CAP_FIRST] past_q;
 
-  // Each header byte has a one-hot lane select for the next beat, registered, so the beat needs no
-  // compare or subtract of the count, whose bits would otherwise drive every position. A start of
-  // frame beat places its bytes by the start lane, and the selects were cleared at the last frame
-  // end. The header bytes lie below the shortest maximum length, so the raw keep is enough here.
-  // A frame starts at byte 0 or 4 of a block and every beat but its last ends on a block, so a
-  // byte only ever takes the lanes of its own position modulo 4.
-  always_comb begin
-    for (int k = 0; k < int'(BEAT_BYTES); k++) begin
-      sof_at[k] = sof_raw && (beat.sof_idx == IDX_W'(unsigned'(k)));
-    end
-
-    for (int position = int'(CAP_FIRST); position <= int'(CAP_LAST); position++) begin
-      logic [BEAT_BYTES-1:0] hit;
-      logic [7:0] picked;
-      past_next[position] = count_sum > len_t'(position);
-      hit = '0;
-      for (int g = 0; g < int'(GROUPS); g++) begin
-        int k;
-        k = position % int'(ALIGN) + g * int'(ALIGN);
-        sel_next[position][g] = (k <= position) && (count_sum == len_t'(position - k));
-        hit[k] = sel_q[position][g];
-        if (k >= position) begin
-          hit[k] = hit[k] || sof_at[k-position];
-        end
-        hit[k] = hit[k] && beat.keep[k];
-      end
-      picked = '0;
-      for (int k = 0; k < int'(BEAT_BYTES); k++) begin
-        picked = picked | (hit[k] ? beat.data[k] : '0);
-      end
-      view[position] = (hit != '0) ? picked : cap_q[position];
-      got[position]  = (hit != '0) || past_q[position];
-    end
-  end
+  af_hdr_capture #(
+      .CAP_FIRST(CAP_FIRST),
+      .CAP_LAST (CAP_LAST)
+  ) u_capture (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .data     (beat.data),
+      .keep     (beat.keep),
+      .sof_raw  (sof_raw),
+      .sof_idx  (beat.sof_idx),
+      .act      (act),
+      .frame_end(frame_end),
+      .count    (count_sum),
+      .sof_at   (sof_at),
+      .view     (view),
+      .got      (got)
+  );
 
   // Ethernet and VLAN tags
   logic tag1;
@@ -263,6 +227,7 @@ module af_frame_parser
   logic ver_here;
   logic total_here;
   logic [3:0] ihl;
+  hdr_pos_t [MAX_TAGS:0] hdr_to_q;
   hdr_pos_t end_rel;
   logic [IDX_W-1:0] end_lane;
   logic [16:0] ip_payload_next;
@@ -273,6 +238,7 @@ module af_frame_parser
   logic [MAX_TAGS:0] fmt_bad_at;
   logic [MAX_TAGS:0] total_bad_at;
   logic [MAX_TAGS:0] udp_ok_at;
+  logic [MAX_TAGS:0][3:0] ihl_at;
 
   // The header checks are made for every tag count beside the tag compare, which then picks one.
   always_comb begin
@@ -298,12 +264,11 @@ module af_frame_parser
   always_comb begin
     ip_payload_next = '0;
     for (int unsigned t = 0; t <= MAX_TAGS; t++) begin
-      logic [3:0] ihl_at;
-      ihl_at = 4'(ip_byte(2'(t), view, 0));
+      ihl_at[t] = 4'(ip_byte(2'(t), view, 0));
       if (tag_hot[t]) begin
         ip_payload_next = ip_payload_next |
             ({1'b0, ip_byte(2'(t), view, 2), ip_byte(2'(t), view, 3)} -
-             {11'd0, (ihl_at < IHL_MIN) ? IHL_MIN : ihl_at, 2'b00});
+             {11'd0, (ihl_at[t] < IHL_MIN) ? IHL_MIN : ihl_at[t], 2'b00});
       end
     end
   end
@@ -333,86 +298,41 @@ module af_frame_parser
   end
 
   // IPv4 header checksum
-  logic [1:0][CSUM_W-1:0] csum_sum;
-  logic csum_bad;
-  logic [MAX_TAGS:0][BEAT_BYTES-1:0] in_hdr;
-  hdr_pos_t [MAX_TAGS:0] hdr_start;
-  hdr_pos_t [MAX_TAGS:0] hdr_end;
-  hdr_pos_t [MAX_TAGS:0] hdr_from;
   hdr_pos_t [MAX_TAGS:0] hdr_to;
+  logic csum_folds;
+  logic csum_bad;
   len_t walk_offset_next;
 
-  // The header bounds are kept relative to lane 0 of the next beat and registered, so the lane
-  // mask of a beat is a compare of registers with constants. A start of frame beat holds no byte
-  // past the first 20 of the header. The raw keep is enough for the words, because a header cut
-  // at the maximum length is never complete.
+  af_ipv4_csum #(
+      .hdr_pos_t(hdr_pos_t),
+      .MAX_TAGS (MAX_TAGS)
+  ) u_csum (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .data     (beat.data),
+      .keep     (beat.keep),
+      .act      (act),
+      .frame_end(frame_end),
+      .sof_raw  (sof_raw),
+      .sof_at   (sof_at),
+      .nbytes   (nbytes),
+      .ihl      (ihl_at),
+      .tag_hot  (tag_hot),
+      .hdr_to   (hdr_to),
+      .hdr_to_q (hdr_to_q),
+      .folds    (csum_folds)
+  );
+
+  // payload offset and checksum result
   always_comb begin
     walk_offset_next = '0;
     for (int unsigned t = 0; t <= MAX_TAGS; t++) begin
-      logic [3:0] ihl_at;
-      ihl_at = 4'(ip_byte(2'(t), view, 0));
-      hdr_start[t] = sof_raw ? hdr_pos_t'(l2_bytes(2'(t))) : hdr_from_q[t];
-      hdr_end[t] = hdr_start[t] + hdr_pos_t'({(ihl_at < IHL_MIN) ? IHL_MIN : ihl_at, 2'b00});
-      hdr_from[t] = hdr_start[t] - hdr_pos_t'(nbytes);
-      hdr_to[t] = hdr_end[t] - hdr_pos_t'(nbytes);
       if (tag_hot[t]) begin
         walk_offset_next = walk_offset_next
                          | len_t'(unsigned'(hdr_pos_t'(0) - hdr_to[t] - hdr_pos_t'(UDP_HDR)));
       end
-      for (int k = 0; k < int'(BEAT_BYTES); k++) begin
-        in_hdr[t][k] = (hdr_pos_t'(k) >= hdr_from_q[t]) && (hdr_pos_t'(k) < hdr_to_q[t]);
-        if (k >= int'(l2_bytes(2'(t)))) begin
-          for (int j = 0; j <= k - int'(l2_bytes(2'(t))); j++) begin
-            in_hdr[t][k] = in_hdr[t][k] || sof_at[j];
-          end
-        end
-      end
     end
-  end
-
-  // The beat's header words and the running sum are added modulo 0xFFFF in carry-save form, with
-  // each carry out of bit 15 fed back into bit 0, for every tag count. The sum stays in that form
-  // between beats, and the header passes when the two vectors add to a multiple of 0xFFFF, so no
-  // carry chain is needed. An all-zero header would pass too, but its version has already failed.
-  always_comb begin
-    logic [MAX_TAGS:0][WORDS-1:0][CSUM_W-1:0] word;
-    logic [MAX_TAGS:0][1:0][CSUM_W-1:0] part_a;
-    logic [MAX_TAGS:0][1:0][CSUM_W-1:0] part_b;
-    logic [MAX_TAGS:0][1:0][CSUM_W-1:0] part_c;
-    logic [MAX_TAGS:0][1:0][CSUM_W-1:0] part_d;
-    logic [MAX_TAGS:0][1:0][CSUM_W-1:0] part_e;
-    logic [MAX_TAGS:0][1:0][CSUM_W-1:0] part_f;
-    logic [MAX_TAGS:0][1:0][CSUM_W-1:0] part_g;
-    logic [MAX_TAGS:0][1:0][CSUM_W-1:0] pair;
-    logic [MAX_TAGS:0] folds_at;
-    for (int unsigned t = 0; t <= MAX_TAGS; t++) begin
-      for (int w = 0; w < int'(WORDS); w++) begin
-        word[t][w] = {
-          (in_hdr[t][2*w] && beat.keep[2*w]) ? beat.data[2*w] : 8'd0,
-          (in_hdr[t][2*w+1] && beat.keep[2*w+1]) ? beat.data[2*w+1] : 8'd0
-        };
-      end
-
-      // ten terms to two
-      part_a[t] = add3(word[t][0], word[t][1], word[t][2]);
-      part_b[t] = add3(word[t][3], word[t][4], word[t][5]);
-      part_c[t] = add3(word[t][6], word[t][7], csum_q[0]);
-      part_d[t] = add3(part_a[t][0], part_a[t][1], part_b[t][0]);
-      part_e[t] = add3(part_b[t][1], part_c[t][0], part_c[t][1]);
-      part_f[t] = add3(part_d[t][0], part_d[t][1], part_e[t][0]);
-      part_g[t] = add3(part_f[t][0], part_f[t][1], part_e[t][1]);
-      pair[t] = add3(part_g[t][0], part_g[t][1], csum_q[1]);
-
-      folds_at[t] = ((pair[t][0] ^ pair[t][1]) == '1) || ((pair[t][0] & pair[t][1]) == '1)
-                  || ((pair[t][0] | pair[t][1]) == '0);
-    end
-    csum_sum = '0;
-    for (int unsigned t = 0; t <= MAX_TAGS; t++) begin
-      for (int h = 0; h < 2; h++) begin
-        csum_sum[h] = csum_sum[h] | (tag_hot[t] ? pair[t][h] : '0);
-      end
-    end
-    csum_bad = ip_complete && (ihl_q >= IHL_MIN) && ((folds_at & tag_hot) == '0);
+    csum_bad = ip_complete && (ihl_q >= IHL_MIN) && !csum_folds;
   end
 
   // length prediction, registered for the beats after the total length
@@ -593,14 +513,8 @@ module af_frame_parser
       max_frame_q <= '0;
       room_q <= LEN_MAX;
       seen_q <= '0;
-      cap_q <= '0;
-      sel_q <= '0;
-      past_q <= '0;
       udp_q <= '0;
       ip_payload_q <= '0;
-      csum_q <= '0;
-      hdr_from_q <= '0;
-      hdr_to_q <= '0;
       group_q <= 1'b0;
       tags_q <= '0;
       ihl_q <= '0;
@@ -630,14 +544,8 @@ module af_frame_parser
         max_frame_q <= frame_max;
         room_q <= room;
         seen_q <= seen_base | found;
-        cap_q <= view;
-        sel_q <= sel_next;
-        past_q <= past_next;
         udp_q <= udp;
         ip_payload_q <= ip_payload_next;
-        csum_q <= csum_sum;
-        hdr_from_q <= hdr_from;
-        hdr_to_q <= hdr_to;
         group_q <= group_hit;
         tags_q <= tags;
         ihl_q <= ihl;
@@ -653,11 +561,6 @@ module af_frame_parser
           count_q <= '0;
           room_q <= LEN_MAX;
           seen_q <= '0;
-          sel_q <= '0;
-          past_q <= '0;
-          csum_q <= '0;
-          hdr_from_q <= '0;
-          hdr_to_q <= '0;
           group_q <= 1'b0;
           ver_seen_q <= 1'b0;
           pred_known_q <= 1'b0;
@@ -738,10 +641,6 @@ module af_frame_parser
   end
 
   // checks
-  if (WORDS != 8) begin : g_words_check
-    $error("the checksum adder tree takes 16-byte beats");
-  end
-
   property p_sof_closed;
     @(posedge clk) disable iff (!rst_n) (beat.valid && beat.sof) |-> !open_q;
   endproperty

@@ -13,6 +13,8 @@ rtl/af_regs.sv
 rtl/af_lane_lock.sv
 rtl/af_rx_decode.sv
 rtl/af_feed_walk.sv
+rtl/af_hdr_capture.sv
+rtl/af_ipv4_csum.sv
 rtl/af_frame_parser.sv
 rtl/af_fcs_check.sv
 rtl/af_verdict.sv
