@@ -12,7 +12,7 @@ tb-lib: $(TB_LIB).so
 
 $(TB_LIB).so: dv/tb/af_tb_dpi.c sw/af_t2t_regs.h
 	mkdir -p $(TB_BUILD)
-	$(CC) -O2 -Wall -shared -fPIC -Isw -o $@ dv/tb/af_tb_dpi.c -lz
+	$(CC) -O2 -Wall -shared -fPIC -Isw -o $@.$$$$ dv/tb/af_tb_dpi.c -lz && mv -f $@.$$$$ $@
 
 # $(call tb_sim,RUN,TEST,MODE,SEED,EXTRA): one run against the port engine, log and capture in build/tb/RUN
 tb_sim = mkdir -p $(TB_BUILD)/$(1) && rm -f $(TB_BUILD)/$(1)/tx.pcap && \

@@ -10,7 +10,7 @@ PF_SEED ?= 1
 
 $(PF_BUILD)/tb.f: $(PF_SOURCES)
 	mkdir -p $(PF_BUILD)
-	printf '%s\n' $(abspath $(PF_SOURCES)) > $@
+	printf '%s\n' $(abspath $(PF_SOURCES)) > $@.$$$$ && mv -f $@.$$$$ $@
 
 # $(call pf_run,NAME,SEED,DUT_MODULE,PLUSARGS)
 pf_run = cd $(PF_BUILD) && $(call sim_run,tb_parser_feed,tb.f,$(2),$(3),$(4)) > $(1).log 2>&1; \

@@ -9,7 +9,7 @@ TT_SEED ?= 1
 
 $(TT_BUILD)/tb.f: $(TT_SOURCES)
 	mkdir -p $(TT_BUILD)
-	printf '%s\n' $(abspath $(TT_SOURCES)) > $@
+	printf '%s\n' $(abspath $(TT_SOURCES)) > $@.$$$$ && mv -f $@.$$$$ $@
 
 # $(call tt_run,NAME,SEED,PLUSARGS)
 tt_run = cd $(TT_BUILD) && $(call sim_run,tb_trigger_table,tb.f,$(2),af_trigger_table,$(3)) \
