@@ -7,7 +7,7 @@
 module af_tx_commit
   import af_pkg::*;
 #(
-    parameter type txblk_t = af_pkg::af_txblk_t,
+    parameter type txblk_t  = af_pkg::af_txblk_t,
     parameter type events_t = af_pkg::af_events_t
 ) (
     input  logic                           clk,
@@ -70,10 +70,21 @@ module af_tx_commit
   assign order_done = taken && in_blk.order && in_blk.last;
   assign order_done_idx = in_blk.qidx;
 
+  // Counter events are registered to keep the request off the counter adders.
+  events_t events_next;
+
   always_comb begin
-    events = '0;
-    events[CNT_KILL] = order_done && kill;
-    events[CNT_ORDER_GOOD] = order_done && !kill;
+    events_next = '0;
+    events_next[CNT_KILL] = order_done && kill;
+    events_next[CNT_ORDER_GOOD] = order_done && !kill;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      events <= '0;
+    end else begin
+      events <= events_next;
+    end
   end
 
   // checks

@@ -1,10 +1,9 @@
 // TX output stage with the late-bound start block, scrambler and lane registers
 //
-// On each lane 0 request we pick the start block of a fast-path order, else the next block of the
-// stream, else an idle, scramble it and register it into tx_block, so the answer is at the port
-// one cycle after the request. A fast start comes straight from the framer's decision and is
-// remembered until the first request. The pick and scramble sit in one stage that 40GBASE-R will
-// widen to a round of four blocks with markers and BIP. In that mode every lane sends idles for now.
+// Every cycle we choose the next lane 0 block from registers alone: the start block of a pending
+// fast-path order, else the stream head, else an idle. We scramble it ahead of time, and a request
+// only loads it into tx_block and moves the stream, the scrambler and the commit latch on, so the
+// answer is at the port one cycle after the request. In 40GBASE-R every lane sends idles for now.
 module af_tx_lanes
   import af_pkg::*;
 #(
@@ -71,28 +70,31 @@ module af_tx_lanes
     end
   end
 
-  // lane 0 pick
+  // next lane 0 block, from registers and the commit point only
   logic single_lane;
+  logic request;
   logic fast_pending_q;
   logic [STAMP_W-1:0] fast_stamp_q;
   logic start_wanted;
+  logic head_wanted;
   logic send_start;
   logic [STAMP_W-1:0] start_stamp;
   logic [BLOCK_W-1:0] pick;
   logic [SCRAMBLER_W-1:0] scrambler_q;
   logic [SCRAMBLER_W-1:0] scrambler_next;
   logic [PAYLOAD_W-1:0] scrambled;
+  logic lat_wanted;
+  logic [STAMP_W-1:0] lat_next;
 
-  assign single_lane = (mode_q != MODE_40G);
+  assign single_lane  = (mode_q != MODE_40G);
   assign start_wanted = fast_start || fast_pending_q;
-  assign send_start = single_lane && tx_ready[0] && start_wanted;
-  assign blk_take = single_lane && tx_ready[0] && !start_wanted && blk.valid;
-  assign start_stamp = fast_start ? fire.stamp : fast_stamp_q;
+  assign head_wanted  = !start_wanted && blk.valid;
+  assign start_stamp  = fast_start ? fire.stamp : fast_stamp_q;
 
   always_comb begin
-    if (send_start) begin
+    if (start_wanted) begin
       pick = BLOCK_START;
-    end else if (blk_take) begin
+    end else if (head_wanted) begin
       pick = blk.block;
     end else begin
       pick = BLOCK_IDLE;
@@ -100,6 +102,14 @@ module af_tx_lanes
   end
 
   assign {scrambler_next, scrambled} = scramble(scrambler_q, pick[BLOCK_W-1:SYNC_W]);
+
+  assign lat_wanted = start_wanted || (head_wanted && blk.start && blk.order);
+  assign lat_next = stamp + 1'b1 - (start_wanted ? start_stamp : blk.stamp);
+
+  // request, used only as a load enable
+  assign request = single_lane && tx_ready[0];
+  assign send_start = request && start_wanted;
+  assign blk_take = request && head_wanted;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -115,7 +125,7 @@ module af_tx_lanes
       if (fast_start) begin
         fast_stamp_q <= fire.stamp;
       end
-      if (single_lane && tx_ready[0]) begin
+      if (request) begin
         scrambler_q <= scrambler_next;
       end
     end
@@ -133,7 +143,7 @@ module af_tx_lanes
           tx_block[lane] <= BLOCK_IDLE;
         end
       end
-      if (single_lane && tx_ready[0]) begin
+      if (request) begin
         tx_block[0] <= {scrambled, pick[SYNC_W-1:0]};
       end
     end
@@ -150,11 +160,9 @@ module af_tx_lanes
       lat_valid  <= 1'b0;
       lat_cycles <= '0;
     end else begin
-      lat_valid <= send_start || (blk_take && blk.start && blk.order);
-      if (send_start) begin
-        lat_cycles <= stamp + 1'b1 - start_stamp;
-      end else if (blk_take && blk.start && blk.order) begin
-        lat_cycles <= stamp + 1'b1 - blk.stamp;
+      lat_valid <= request && lat_wanted;
+      if (request && lat_wanted) begin
+        lat_cycles <= lat_next;
       end
     end
   end
