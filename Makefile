@@ -7,7 +7,7 @@ TOP := af_t2t_top
 TOP_F := rtl/af_t2t_top.f
 VERILATOR ?= verilator
 SLANG ?= slang
-JOBS ?= 4
+JOBS ?= $(shell nproc)
 
 .PHONY: all ci tools-check lint lint-verilator lint-slang elab test mutants
 
