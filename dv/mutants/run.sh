@@ -21,7 +21,7 @@ survivors=0 errors=0 killed=0
 while IFS=$'\t' read -r id _ file line klass old new test; do
   copy="$work/m$id"
   mkdir -p "$copy"
-  (cd "$root" && tar cf - Makefile tools rtl dv sw) | (cd "$copy" && tar xf -)
+  (cd "$root" && git ls-files -z | tar cf - --null -T -) | (cd "$copy" && tar xf -)
   actual=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')
   if [ "$actual" != "$old" ]; then
     # edits elsewhere in the file move lines, so take the drawn text where it now stands, the
@@ -46,7 +46,8 @@ lines[line - 1] = lines[line - 1].replace(old, new, 1)
 open(path, "w").write("\n".join(lines))
 PY
   log="$copy/run.log"
-  if ! (cd "$copy" && slang -q --top af_t2t_top -f rtl/af_t2t_top.f) >"$copy/build.log" 2>&1; then
+  if ! (cd "$copy" && make -n "$test" BUILD="$copy/build" && slang -q --top af_t2t_top -f rtl/af_t2t_top.f) \
+    >"$copy/build.log" 2>&1; then
     echo "ERROR    m$id does not build: $file:$line"
     errors=$((errors + 1))
     continue
