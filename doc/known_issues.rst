@@ -20,6 +20,10 @@ Missed targets and failing checks
   paths are the frame parser's live count (13 endpoints) and the RX copy's frame-end pointer (12
   endpoints). The parser has had two passes on its paths and every unit meets the clock between its own registers, but
   the whole-design figure swings by up to 150 ps between runs, so layout must decide.
+* Mutants (``make mutants``): of the 30 rows, 26 are killed and two are waived with their reasons.
+  Row 4 (a lane block marked valid right after reset) and row 18 (a narrower cast of a constant
+  that still fits) survive. Both look equivalent at the ports, but neither has a finished
+  equivalence proof and neither has a test that catches it.
 * The test plan's cover points are not written yet, so ``make coverage`` reports line and branch
   coverage only.
 
