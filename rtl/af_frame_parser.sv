@@ -570,12 +570,27 @@ module af_frame_parser
   end
 
   // outputs
-  gap_t remain_gap;
-  logic [PRED_W-1:0] remain_full;
+  gap_t remain_gap[BEAT_BYTES+1];
+  len_t remain_at [BEAT_BYTES+1];
+  len_t remain;
 
+  // The floored and clamped remainder is formed for every byte count from registers, and the
+  // beat's count only selects one, to keep the subtract and both compares off the keep.
   always_comb begin
-    remain_gap  = expected_gap - gap_t'(nbytes);
-    remain_full = (remain_gap > 0) ? PRED_W'(unsigned'(remain_gap)) : '0;
+    for (int unsigned k = 0; k <= BEAT_BYTES; k++) begin
+      remain_gap[k] = expected_gap - gap_t'(k);
+      if (remain_gap[k] <= 0) begin
+        remain_at[k] = '0;
+      end else if (remain_gap[k] > gap_t'(LEN_MAX)) begin
+        remain_at[k] = LEN_MAX;
+      end else begin
+        remain_at[k] = len_t'(unsigned'(remain_gap[k]));
+      end
+    end
+    remain = '0;
+    for (int unsigned k = 0; k <= BEAT_BYTES; k++) begin
+      remain = remain | ((nbytes == (IDX_W + 1)'(k)) ? remain_at[k] : '0);
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -606,16 +621,10 @@ module af_frame_parser
       parse_evt.done_cause <= frame_end ? (seen_base | found) : '0;
 
       if (act) begin
-        live.open  <= !frame_end;
-        live.fid   <= fid_now;
+        live.open <= !frame_end;
+        live.fid <= fid_now;
         live.known <= !frame_end && ipv4 && pred_known;
-        if (frame_end || !(ipv4 && pred_known)) begin
-          live.remain <= '0;
-        end else if (remain_full > PRED_W'(LEN_MAX)) begin
-          live.remain <= LEN_MAX;
-        end else begin
-          live.remain <= remain_full[LEN_W-1:0];
-        end
+        live.remain <= (frame_end || !(ipv4 && pred_known)) ? '0 : remain;
       end
 
       walk.valid <= act;

@@ -70,6 +70,7 @@ module af_rx_copy
     logic [LEN_W-1:0] len;
     logic fail;
     logic [PTR_W-1:0] end_ptr;
+    logic [1:0] end_lines;
   } ended_t;
 
   typedef struct packed {
@@ -119,6 +120,8 @@ module af_rx_copy
   logic [BEATS_W-1:0] need_next;
   logic [1:0] room_q;
   logic [PTR_W-1:0] wptr;
+  logic [PTR_W-1:0] wptr_q;
+  logic [1:0] new_count_q;
   logic [HELD_W-1:0] frames_held;
 
   // pack stage decisions
@@ -171,6 +174,7 @@ module af_rx_copy
   logic end_empty;
   logic [$clog2(END_DEPTH+1)-1:0] end_count;
   logic [PTR_W-1:0] written_ptr;
+  logic [PTR_W-1:0] end_head_ptr;
   logic [PTR_W-1:0] written_ahead;
   logic end_written;
 
@@ -318,7 +322,13 @@ module af_rx_copy
     room_next[1] = room_flush[room_step];
   end
 
-  // frame ends go to the verdict wait queue
+  // The write pointer is held as the last pointer and the last line count, and added from
+  // those registers, to keep the line count's adder off the admission path.
+  assign wptr = wptr_q + PTR_W'(new_count_q);
+
+  // Frame ends go to the verdict wait queue. A frame that ends on its own beat carries the write
+  // pointer and its line count apart, and the wait side adds them, to keep that adder off the
+  // admission path.
   always_comb begin
     end_push = 1'b0;
     end_in   = '0;
@@ -329,11 +339,12 @@ module af_rx_copy
       end_in.fail    = frame_fail;
       end_in.end_ptr = wptr + PTR_W'(old_flush);
     end else if (eof_own) begin
-      end_push       = 1'b1;
-      end_in.fid     = new_frame ? align_fid : frame_fid;
-      end_in.len     = frame_len_next;
-      end_in.fail    = (new_frame ? first_frame : frame_fail) || !fits;
-      end_in.end_ptr = wptr + PTR_W'(new_count);
+      end_push         = 1'b1;
+      end_in.fid       = new_frame ? align_fid : frame_fid;
+      end_in.len       = frame_len_next;
+      end_in.fail      = (new_frame ? first_frame : frame_fail) || !fits;
+      end_in.end_ptr   = wptr;
+      end_in.end_lines = new_count;
     end
   end
 
@@ -349,11 +360,13 @@ module af_rx_copy
       first_frame <= 1'b1;
       need_lines  <= NEED_RESET;
       room_q      <= ROOM_RESET;
-      wptr        <= '0;
+      wptr_q      <= '0;
+      new_count_q <= '0;
     end else begin
-      need_lines <= need_next;
-      room_q     <= room_next;
-      wptr       <= wptr + PTR_W'(new_count);
+      need_lines  <= need_next;
+      room_q      <= room_next;
+      wptr_q      <= wptr;
+      new_count_q <= new_count;
       if (new_frame) begin
         if (admit) begin
           state       <= eof_new ? FRAME_IDLE : FRAME_OPEN;
@@ -447,7 +460,8 @@ module af_rx_copy
   );
 
   assign written_ptr = wptr - PTR_W'(wq_count);
-  assign written_ahead = written_ptr - end_head.end_ptr;
+  assign end_head_ptr = end_head.end_ptr + PTR_W'(end_head.end_lines);
+  assign written_ahead = written_ptr - end_head_ptr;
   assign end_written = !written_ahead[ADDR_W];
   assign end_pop = !end_empty && verdict_done[end_head.fid] && end_written && !desc_full;
   assign desc_in.len = end_head.len;
