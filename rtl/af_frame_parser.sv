@@ -279,7 +279,8 @@ module af_frame_parser
 
     ihl = 4'(ip_byte(tags, view, 0));
     // the header end, registered for the tag count known since an earlier beat
-    end_rel = hdr_to_q[tags_q];
+    // at most two tags, so the top index only guards the unused count
+    end_rel = hdr_to_q[(tags_q>2'(MAX_TAGS))?2'(MAX_TAGS) : tags_q];
     end_lane = IDX_W'(unsigned'(end_rel));
     // the address is never in the beat that settles the tags
     dst_addr = {
