@@ -15,11 +15,6 @@ Not built
 Missed targets and failing checks
 ---------------------------------
 
-* Timing: the whole design misses the 2,500 ps clock at the slow corner by 86 ps (ideal clock,
-  ``make synth``), while synthesis's own layout estimate meets it with 15 ps to spare. The failing
-  paths are the frame parser's live count (13 endpoints) and the RX copy's frame-end pointer (12
-  endpoints). The parser has had two passes on its paths and every unit meets the clock between its own registers, but
-  the whole-design figure swings by up to 150 ps between runs, so layout must decide.
 * Mutants (``make mutants``): of the 30 rows, 26 are killed and two are waived with their reasons.
   Row 4 (a lane block marked valid right after reset) and row 18 (a narrower cast of a constant
   that still fits) survive. Both look equivalent at the ports, but neither has a finished
@@ -39,6 +34,9 @@ Weaknesses
   events free (for example ``KILL`` against ``CANCEL`` for an order on a failed frame), and it does
   not predict exact start cycles. The testbench checks start timing against the start rule and
   the latency target instead.
+* Timing is met with only 23 ps to spare at the slow corner (``make synth``), and the whole-design
+  figure has moved by up to 150 ps between runs after small changes elsewhere. Layout has not been
+  run, so the margin after placement and routing is not known.
 * The model learns of a loss of signal only when ``rx_valid`` returns or every 64 cycles.
 * A fire that arrives while the previous frame's idle gap is still in the TX stream misses the fast
   path and starts from the queue, with its start block at least four cycles later. The latency
