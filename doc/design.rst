@@ -70,6 +70,13 @@ Units
    * - ``af_regs``
      - AXI4-Lite slave, configuration, staging registers, counters and latency capture.
 
+Several units are split into submodules to keep each file readable. The frame parser uses
+``af_hdr_capture`` (header bytes), ``af_ipv4_csum`` (the header checksum) and ``af_feed_walk`` (the
+message walk). The TX framer uses ``af_tx_line_read`` (template RAM and host buffer reads),
+``af_tx_patch`` (field patches), ``af_tx_block_write`` with ``af_tx_stream``, ``af_tx_crc`` and
+``af_tx_tail`` (block building, CRC and terminate), and ``af_host_tx`` (the host TX buffer). The
+registers use ``af_regs_tmpl`` (descriptors, staging and commands) and ``af_counters``.
+
 RAMs, FIFOs and the reset synchronizer sit behind ``af_ram_sp``, ``af_ram_1r1w``, ``af_fifo`` and
 ``af_reset_sync``. The RAM wrappers use flops up to 4,096 bits and the ASAP7 macros above that.
 The two large memories are the trigger table (1,024 x 512, eight ``fakeram7_256x256`` macros in
