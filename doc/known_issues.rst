@@ -15,6 +15,13 @@ Not built
 Missed targets and failing checks
 ---------------------------------
 
+* Timing: ``make synth`` on this revision misses the 2,500 ps clock at the slow corner by 114 ps
+  (ideal clock), in the RX copy's write queue (``align_valid`` to ``wq``), while synthesis's own
+  layout estimate meets it with 2 ps to spare. The best figure, on the revision before, was a pass
+  with 23 ps to spare. The parser and the RX copy have each had two passes on their paths, every
+  unit meets the clock between its own registers, and the whole-design figure moves by over 100 ps
+  between runs after small unrelated changes, so the margin is thin and layout must decide. Layout
+  has not been run.
 * Mutants (``make mutants``): of the 30 rows, 26 are killed and two are waived with their reasons.
   Row 4 (a lane block marked valid right after reset) and row 18 (a narrower cast of a constant
   that still fits) survive. Both look equivalent at the ports, but neither has a finished
@@ -34,9 +41,6 @@ Weaknesses
   events free (for example ``KILL`` against ``CANCEL`` for an order on a failed frame), and it does
   not predict exact start cycles. The testbench checks start timing against the start rule and
   the latency target instead.
-* Timing is met with only 23 ps to spare at the slow corner (``make synth``), and the whole-design
-  figure has moved by up to 150 ps between runs after small changes elsewhere. Layout has not been
-  run, so the margin after placement and routing is not known.
 * The model learns of a loss of signal only when ``rx_valid`` returns or every 64 cycles.
 * A fire that arrives while the previous frame's idle gap is still in the TX stream misses the fast
   path and starts from the queue, with its start block at least four cycles later. The latency

@@ -51,7 +51,7 @@ These work and are tested at the top level in 10GBASE-R and 25GBASE-R:
 | Pre-FCS start at 10G, trigger 64 bytes or more before the FCS | always | 34 positions with each of the 60- and 256-byte templates, none late, smallest lead 3 cycles | `test-top-prefcs-10g` |
 | Back-to-back 64-byte frames at minimum gap | no message missed | 600 frames in each mode, every frame passed and every message looked up | `test-top-b2b-10g`, `test-top-b2b-25g` |
 | Noise at 1e-4 per block | no bad order escapes, no good order killed | 12,000 frames in each mode (41 and 57 hit): 18 and 12 orders killed, all on bad frames, none on good ones | `test-top-noise-10g`, `test-top-noise-25g` |
-| Clock at the ASAP7 slow corner | 2,500 ps | met with 23 ps to spare (ideal clock, no failing endpoint) | `make synth` |
+| Clock at the ASAP7 slow corner | 2,500 ps | missed by 114 ps (ideal clock), layout estimate +2 ps; see the known issues | `make synth` |
 | Line and branch coverage | 90% each | 97.5% of lines and 94.5% of branches of the RTL | `make coverage` |
 
 ## Documents
