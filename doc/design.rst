@@ -86,7 +86,11 @@ Interfaces between units
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 Units pass structs from ``af_pkg`` as type parameters, and take the one configuration struct
-``af_cfg_t``. The main ones are:
+``af_cfg_t``. Counter events leave each unit as one bit per counter (``af_events_t``), and a unit
+that can see two events of one kind in a cycle reports the second on a second vector. The top sums
+the vectors of every unit into ``af_event_counts_t``, so two lanes that lose lock together, two
+invalid blocks in one beat or two frames failing one check in one cycle each count. The main
+structs are:
 
 .. list-table::
    :header-rows: 1
@@ -96,8 +100,12 @@ Units pass structs from ``af_pkg`` as type parameters, and take the one configur
      - From, to
      - Contents
    * - ``af_lane_blk_t``
-     - lane lock to decode
+     - lane lock to marker lock, deskew and decode
      - Registered block, valid and the cycle stamp of its arrival.
+   * - ``af_am_state_t``
+     - marker lock to deskew
+     - Marker lock, the PCS lane number the lane carries, and whether the lane's input register
+       holds a marker at its expected position.
    * - ``af_beat_t``
      - decode to parser, FCS check, RX copy
      - 16 data bytes, per-byte ``keep`` of frame bytes, ``sof`` with the index of the first frame
@@ -134,21 +142,46 @@ Units pass structs from ``af_pkg`` as type parameters, and take the one configur
    * - ``af_txblk_t``
      - framer to commit to output stage
      - One unscrambled block with its order index, FCS byte mask and commit and terminate marks.
+       The stream moves in two slots (slot 1 valid only with slot 0), and the taker answers in
+       the same cycle with the number of blocks it took, 0 to 2, slot 0 first.
 
 Beat format
 ~~~~~~~~~~~
 
 Byte *k* of a beat (``data[k]``) is byte *k* mod 8 of slot *k* / 8, and slot 0 is earlier on the
 wire. ``keep[k]`` marks frame bytes, from the destination address through the FCS. A frame's first
-byte sits at byte 0 or 4 of a slot, so ``sof_idx`` is 0, 4, 8 or 12. Frame bytes in a beat are
-contiguous. ``eof`` marks the beat in which a frame ends. Its last byte is the highest ``keep``
-bit, or, when no ``keep`` bit is set, the last byte of the previous beat that carried frame bytes
-(a terminate with zero data bytes). ``err`` marks the frame open in the beat, or ending in it, as
-failed by the PCS.
+byte sits at byte 0 or 4 of a slot, so ``sof_idx`` is 0, 4, 8 or 12. ``eof`` marks the beat in
+which a frame ends. Its last byte is the highest ``keep`` bit, or, when no ``keep`` bit is set, the
+last byte of the previous beat that carried frame bytes (a terminate with zero data bytes).
+``err`` marks the frame open in the beat, or ending in it, as failed by the PCS.
 
-Because a start block always precedes the block that holds the destination address, a beat never
-holds one frame's last byte and the next frame's first byte. The parser and verdict logic must
-still take the end of one frame and the allocation of the next in consecutive beats.
+A start block never carries frame bytes, because the frame's first byte is always in the block
+after it. So a beat never holds one frame's last byte and the next frame's first byte, and in
+10GBASE-R and 25GBASE-R, with one block per beat, a beat holds at most one frame boundary. With two
+slots a beat can hold two:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 48
+
+   * - Slot 0, slot 1
+     - Marks
+     - Meaning
+   * - start, data (a frame open before)
+     - ``close``, ``sof`` at 8 or 12
+     - The open frame ends with an error at the start block, with no bytes in this beat. The new
+       frame opens in slot 1, and ``eof`` stays clear and ``err`` belongs to it.
+   * - data opening a frame, then terminate or any control block
+     - ``sof`` at 0 or 4, ``eof``
+     - One frame of at most 12 bytes opens and ends in the beat, and ``err`` is its own.
+   * - terminate, start
+     - ``eof``
+     - The frame ends in slot 0. The next frame's first byte is in the next beat.
+
+``close`` is set only together with ``sof``, and never together with ``eof``. The parser tags each
+beat with the frame ID of the frame it carries (``fid``) and, with ``close``, the ID of the frame
+that ends (``close_fid``). Every unit that follows frames takes both boundaries of such a beat in
+one cycle, and beats with two boundaries can follow each other back to back.
 
 Pipeline and latency
 --------------------
@@ -201,9 +234,10 @@ Frames and verdicts
 Receive rules
 ~~~~~~~~~~~~~
 
-Lane 0 must hold block lock and the datapath must be enabled for frames to be received. The
-descrambler runs on every valid block of a locked lane. Blocks are decoded as in IEEE 802.3
-Clause 49:
+The link must be up and the datapath enabled for frames to be received. In 10GBASE-R and
+25GBASE-R the link is up while lane 0 holds block lock, and in 40GBASE-R as the 40GBASE-R section
+gives. The descrambler runs on every valid block of a locked lane, in 40GBASE-R on the read-out
+stream, slot 0 before slot 1. Blocks are decoded as in IEEE 802.3 Clause 49, slot by slot:
 
 * A start block (type 0x78 with /S/ in lane 0, or 0x33 and 0x66 with /S/ in lane 4) opens a frame.
   The seven bytes after /S/ are preamble and SFD and are not checked. The frame's first byte is
@@ -217,7 +251,8 @@ Clause 49:
 * Any other control block (idle, ordered set, error) inside a frame closes it with an error. A
   start block inside a frame closes it with an error and opens the next. Each counts in
   ``SEQUENCE``.
-* Lock loss on lane 0, loss of signal, or clearing ``ENABLE`` closes an open frame with an error.
+* Link loss (lock loss on lane 0, loss of signal, or in 40GBASE-R any loss of alignment), or
+  clearing ``ENABLE``, closes an open frame with an error.
 * A frame that reaches ``MAX_FRAME`` bytes while more bytes follow is closed at exactly
   ``MAX_FRAME`` bytes and fails as a giant. The bytes up to the next start are ignored. Each frame
   uses the ``MAX_FRAME`` value in force when it opened.
@@ -501,22 +536,91 @@ the buffer has room for ``MAX_FRAME`` bytes, so a copied frame is never cut.
 40GBASE-R
 ---------
 
-After block lock each lane looks for any of the four programmed markers. Two matches
-``AM_INTERVAL`` + 1 blocks apart give marker lock and four misses in a row lose it. When all four
-lanes hold marker lock with distinct lane numbers, the deskew FIFOs align on a marker round and
-read out in PCS lane order, dropping the markers. BIP3 of lane *l* is the even parity over the
-lane's blocks since the previous marker, that marker included, sync headers included, as IEEE
-802.3 Clause 82 defines it: bit *i* of BIP3 covers bits *i* and *i* + 8, *i* + 16 and so on of
-each 66-bit block counted from bit 2, with sync header bits 0 and 1 folded into bits 3 and 4 as the
-clause's table gives. The same rule is used on TX. Lock loss on any lane flushes the FIFOs, closes
-an open frame with an error and starts alignment again.
+In 40GBASE-R the four lanes carry one stream of blocks dealt out in turn, PCS lane 0 first, and
+every lane sends an alignment marker in place of one block at a fixed interval. The receive side
+finds each lane's markers, learns which PCS lane the physical lane carries, lines the four lanes up
+again and hands the decoder up to two blocks per cycle. The transmit side deals out its blocks and
+inserts markers the same way.
 
-On TX the output stage takes four blocks per request round and scrambles them as one stream, and
-every ``AM_INTERVAL`` + 1 rounds sends a marker round instead. Markers are not scrambled and carry
-no data.
+Markers
+~~~~~~~
 
-This mode is specified here but is not yet built. The mode register accepts it, and the datapath
-then receives and sends nothing but idles.
+A marker is a control block (sync header 01) whose payload holds the PCS lane's three marker bytes
+M0, M1 and M2 from ``AM_MARKER``, their inverses, BIP3 and BIP7. With *p* = ``AM_BIP_POS`` [1:0],
+BIP3 sits at payload byte *p* and BIP7 = ~BIP3 at byte *p* + 4. M0, M1 and M2 fill the other bytes
+of 0 to 3 in order, and ~M0, ~M1 and ~M2 fill the other bytes of 4 to 7 in order. With the reset
+value *p* = 3 this is the layout of IEEE 802.3 Clause 82. A block *matches* marker *l* when its
+header is 01 and its six marker bytes equal those of PCS lane *l*. Markers are neither scrambled nor
+descrambled, and each lane sends one every ``AM_INTERVAL`` + 1 blocks, with ``AM_INTERVAL`` data
+blocks between.
+
+BIP3 of a marker is the even parity over the lane's blocks from the previous marker, that marker
+included, up to the new one, sync headers included, as IEEE 802.3 Clause 82 defines it. Bit *i* of
+BIP3 covers block bits 2 + *i*, 10 + *i*, 18 + *i* and so on up to bit 65, where block bit 0 is the
+first sync header bit, and sync header bits 0 and 1 are folded into BIP3 bits 3 and 4.
+
+Marker lock
+~~~~~~~~~~~
+
+Each lane's ``af_am_lock`` counts the lane's valid blocks while the lane holds block lock in
+40GBASE-R. A block that matches any marker *l* starts a candidate. If the block ``AM_INTERVAL`` + 1
+valid blocks later matches the same marker, the lane gains marker lock on PCS lane *l*; if not,
+the search starts again, and that block can start a new candidate. With lock held, every block at
+the marker position is a marker slot. A slot that matches the lane's marker clears the miss count,
+and one that does not adds one to it. The fourth miss in a row drops marker lock and counts in
+``AM_LOCK_LOSS``. Block lock loss drops marker lock without counting there.
+
+At every matching marker slot whose previous marker slot was also seen in lock, the lane compares
+the received BIP3 with the one it computed, and a mismatch counts in ``BIP[l]`` of its PCS lane.
+BIP7 is not checked.
+
+Deskew and read-out
+~~~~~~~~~~~~~~~~~~~
+
+``af_deskew`` holds one FIFO of 48 blocks per physical lane, written from the lane input
+register. Alignment starts once all four lanes hold marker lock on four different PCS lanes. Each
+lane's FIFO then stores blocks from its next marker slot on, so every FIFO starts with the same
+marker round. When all four FIFOs hold their marker, the lanes are aligned, ``STATUS.ALIGNED``
+rises, the marker round is dropped and read-out starts. Up to 32 blocks of skew between lanes are
+absorbed. The FIFO depth leaves room for the marker, the read-out and the rate difference of
+lanes within 200 ppm of each other.
+
+Read-out runs in PCS lane order whatever the physical lane order. A round leaves as two pairs,
+PCS lanes 0 and 1 in slots 0 and 1 of one beat and PCS lanes 2 and 3 in the next beat that can
+take them, so slot 0 always carries PCS lane 0 or 2. A pair leaves once both its blocks are in
+their FIFOs. A pair whose later block is in the lane input register in cycle *t* is at the
+decoder's input in cycle *t* + 1, the second pair of a round one cycle after the first at the
+earliest. Each block read out carries as its stamp the latest arrival among itself and every
+block read out before it since alignment, which is what the latency target counts from. Every
+``AM_INTERVAL`` + 1 rounds the four heads must be a marker round, which is dropped.
+
+Alignment is lost, and the FIFOs are flushed, when any lane loses block lock or marker lock, when
+two lanes report the same PCS lane, when a FIFO overflows (more skew than it holds) or when a
+marker round is not whole at the head. ``ALIGN_LOSS`` counts when ``ALIGNED`` falls and when an
+alignment attempt ends with an overflow. Alignment then starts again with whatever skew the lanes
+now have.
+
+The link is up in 40GBASE-R when all four lanes hold block lock and marker lock and the lanes are
+aligned. When it goes down, an open frame is closed with an error as in the other modes. After
+alignment the decoder uses the first block read out only to load its descrambler, because the
+block before it in the stream was dropped with the FIFOs, and treats it as an idle.
+
+Transmit
+~~~~~~~~
+
+In 40GBASE-R the four lanes request in the same cycle, at least two cycles apart, and
+``af_tx_lanes`` answers each request round with four blocks in PCS lane order, PCS lane *l* on
+lane *l*. It scrambles them as one stream, PCS lane 0 first, with the state carried from round
+to round. Every ``AM_INTERVAL`` + 1 rounds it sends a marker round instead, each lane with its own
+marker and BIP3 over its blocks since its previous marker. The first round after the output stage
+enters 40GBASE-R is a marker round, with BIP3 zero. Markers take no data, so a marker round only
+delays what follows.
+
+The start block of an order or a host frame can take any position in a round, but the blocks that
+follow it in that round must be the frame's next blocks and ready. If they are not, the start
+takes a later position, with idles before it, and in the last position it needs none. Inside a
+frame every round finds its four blocks ready, so a frame once started is never broken by an idle
+at any lane rate.
 
 Counters
 --------

@@ -58,7 +58,7 @@ Lane ports
    * - ``tx_ready[3:0]``
      - in
      - Block request from the lane's TX gearbox. In 40GBASE-R the four requests arrive in the
-       same cycle.
+       same cycle, and two requests of one lane are at least two cycles apart in every mode.
    * - ``tx_block[3:0][65:0]``
      - out
      - The block answering the request of the previous cycle, in the same bit order as
@@ -69,7 +69,10 @@ Lane ports
        answer a request.
 
 In 10GBASE-R and 25GBASE-R only lane 0 is used. Lanes 1 to 3 ignore ``rx_block`` (their
-``rx_slip`` stays low) and answer their TX requests with a constant idle block.
+``rx_slip`` stays low) and answer their TX requests with a constant idle block. In 40GBASE-R all
+four lanes are used. The receive lanes may carry the PCS lanes in any order, with up to 32 blocks
+of skew between them, and TX lane *l* carries PCS lane *l*. Markers, marker lock, deskew and BIP
+are specified in the design document's 40GBASE-R section.
 
 AXI4-Lite register slave
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -308,7 +311,8 @@ General registers
    * - 0x0034
      - ``AM_BIP_POS``
      - RW
-     - [2:0] payload byte of the marker that carries BIP3. Reset 3.
+     - [2:0] payload byte of the marker that carries BIP3, 0 to 3. Bit 2 is stored and read back
+       but not used. Reset 3.
    * - 0x0040 + 4 *l*
      - ``AM_MARKER[l]``
      - RW
@@ -543,7 +547,8 @@ otherwise free: a message in flight when the command is written may see either v
 Counters
 ~~~~~~~~
 
-Counters are 32 bits, read-only, count one per event and wrap. ``CMD.CNT_CLEAR`` sets all of them to
+Counters are 32 bits, read-only, count one per event and wrap. Events of one kind in the same
+cycle each count, such as two lanes losing lock together or two invalid blocks in one beat. ``CMD.CNT_CLEAR`` sets all of them to
 zero at the end of the cycle after the write is accepted (the cycle in which ``bvalid`` rises), and
 an event in that cycle is lost.
 

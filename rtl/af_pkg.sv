@@ -116,11 +116,14 @@ package af_pkg;
     logic [STAMP_W-1:0] stamp;
   } af_lane_blk_t;
 
-  // decoded beat: two block slots, byte 0 first on the wire
+  // Decoded beat: two block slots, byte 0 first on the wire. close ends the frame that was open
+  // before the beat with an error ahead of the frame that sof opens; eof and err then belong to
+  // the new frame.
   typedef struct packed {
     logic valid;
     logic [BEAT_BYTES-1:0][7:0] data;
     logic [BEAT_BYTES-1:0] keep;
+    logic close;
     logic sof;
     logic [3:0] sof_idx;
     logic eof;
@@ -128,10 +131,11 @@ package af_pkg;
     logic [STAMP_W-1:0] stamp;
   } af_beat_t;
 
-  // beat tagged with its frame ID by the parser
+  // beat tagged by the parser with the frame ID of its frame and of the frame that close ends
   typedef struct packed {
     af_beat_t beat;
     logic [FID_W-1:0] fid;
+    logic [FID_W-1:0] close_fid;
   } af_pbeat_t;
 
   // frame check causes
@@ -291,7 +295,9 @@ package af_pkg;
     af_tmpl_desc_t desc;
   } af_order_t;
 
-  // framer to commit to output stage, one unscrambled block
+  // Framer to commit to output stage, one unscrambled block. The stream moves in two slots,
+  // slot 0 first, and slot 1 is valid only with slot 0; the taker returns the number of blocks
+  // it took (0 to 2) in the same cycle.
   typedef struct packed {
     logic valid;
     logic [BLOCK_W-1:0] block;
@@ -304,6 +310,8 @@ package af_pkg;
     logic last;
     logic [STAMP_W-1:0] stamp;
   } af_txblk_t;
+
+  localparam int unsigned TAKE_W = 2;
 
   // host template RAM access
   typedef struct packed {
@@ -348,8 +356,10 @@ package af_pkg;
     af_tmpl_desc_t [NUM_TMPL-1:0] desc;
   } af_dp_cfg_t;
 
-  // counter events, one bit per counter in register order
+  // Counter events, one bit per counter in register order. A unit that can see two events of one
+  // kind in a cycle reports the second on a second vector of this type.
   localparam int unsigned NUM_COUNTERS = 48;
+  localparam int unsigned EVENT_COUNT_W = 3;
 
   typedef enum int unsigned {
     CNT_RX_FRAMES = 0,
@@ -399,6 +409,16 @@ package af_pkg;
   } af_cnt_e;
 
   typedef logic [NUM_COUNTERS-1:0] af_events_t;
+
+  // events per counter in one cycle, summed over the units
+  typedef logic [NUM_COUNTERS-1:0][EVENT_COUNT_W-1:0] af_event_counts_t;
+
+  // 40GBASE-R lane state seen by the deskew
+  typedef struct packed {
+    logic locked;
+    logic [1:0] pcs_lane;
+    logic marker;
+  } af_am_state_t;
 
   // IEEE 802.3 CRC-32, reflected, one byte
   function automatic logic [31:0] crc32_byte(input logic [31:0] crc, input logic [7:0] data);
