@@ -3,7 +3,7 @@ module af_counters
   import af_pkg::*;
 #(
     parameter int unsigned NUM = unsigned'(CNT_LOOKUPS) + 1,
-    parameter type events_t = af_pkg::af_events_t
+    parameter type events_t = af_pkg::af_event_counts_t
 ) (
     input  logic                             clk,
     input  logic                             rst_n,
@@ -24,7 +24,7 @@ module af_counters
   logic unused_events;
 
   assign latency = CNT_W'(lat_cycles);
-  assign unused_events = ^events[$bits(events_t)-1:NUM];
+  assign unused_events = ^events[$size(events, 1)-1:NUM];
 
   // event counters
   for (genvar index = 0; index < NUM; index++) begin : g_counter
@@ -33,8 +33,8 @@ module af_counters
         count[index] <= '0;
       end else if (clear) begin
         count[index] <= '0;
-      end else if (events[index]) begin
-        count[index] <= count[index] + 1'b1;
+      end else begin
+        count[index] <= count[index] + CNT_W'(events[index]);
       end
     end
   end
@@ -63,7 +63,7 @@ module af_counters
     end
   end
 
-  if (int'(NUM) > $bits(events_t)) begin : g_bad_num
+  if (int'(NUM) > $size(events, 1)) begin : g_bad_num
     $error("af_counters: more counters than event bits");
   end
 

@@ -9,7 +9,7 @@ module af_regs
 #(
     parameter af_cfg_t CFG = AF_CFG,
     parameter type cfg_t = af_pkg::af_dp_cfg_t,
-    parameter type events_t = af_pkg::af_events_t,
+    parameter type events_t = af_pkg::af_event_counts_t,
     parameter type tt_cmd_t = af_pkg::af_tt_cmd_t,
     parameter type tt_rsp_t = af_pkg::af_tt_rsp_t,
     parameter type tram_cmd_t = af_pkg::af_tram_cmd_t,
@@ -58,6 +58,8 @@ module af_regs
     input logic [    NUM_TMPL-1:0][ 3:0] tmpl_in_use,
     input logic [             3:0]       queue_count,
     input logic [       LANES-1:0]       lane_locked,
+    input logic [       LANES-1:0]       am_locked,
+    input logic                          aligned,
     input logic                          link_up,
     input logic                          host_tx_sync,
     input logic [NUM_CHANNELS-1:0][31:0] seq_expected,
@@ -521,6 +523,8 @@ module af_regs
       REG_CTRL:         read_word = {28'd0, ctrl_host_tx_en, ctrl_mode, ctrl_enable};
       REG_STATUS: begin
         read_word[LANES-1:0] = lane_locked;
+        read_word[7:4]       = am_locked;
+        read_word[8]         = aligned;
         read_word[9]         = link_up;
         read_word[16]        = tt_busy;
         read_word[17]        = tr_busy;

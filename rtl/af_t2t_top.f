@@ -11,6 +11,8 @@ rtl/af_counters.sv
 rtl/af_regs_tmpl.sv
 rtl/af_regs.sv
 rtl/af_lane_lock.sv
+rtl/af_am_lock.sv
+rtl/af_deskew.sv
 rtl/af_rx_decode.sv
 rtl/af_feed_walk.sv
 rtl/af_hdr_capture.sv

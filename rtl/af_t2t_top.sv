@@ -79,6 +79,8 @@ module af_t2t_top
   logic [NUM_TMPL-1:0][3:0] tmpl_in_use;
   logic [3:0] queue_count;
   logic [LANES-1:0] lane_locked;
+  logic [LANES-1:0] am_locked;
+  logic aligned;
   logic link_up;
   logic host_tx_sync;
   logic lat_valid;
@@ -90,8 +92,12 @@ module af_t2t_top
   af_tram_cmd_t tram_cmd;
   af_tram_rsp_t tram_rsp;
 
-  // counter events from every unit
+  // counter events from every unit, summed per counter
+  localparam int unsigned UNIT_EVENTS = 2 * LANES + 10;
+
   af_events_t ev_lane[LANES];
+  af_events_t ev_am[LANES];
+  af_events_t ev_deskew;
   af_events_t ev_decode;
   af_events_t ev_parser;
   af_events_t ev_verdict;
@@ -101,13 +107,33 @@ module af_t2t_top
   af_events_t ev_framer;
   af_events_t ev_commit;
   af_events_t ev_copy;
-  af_events_t events;
+  af_events_t ev_unit[UNIT_EVENTS];
+  af_event_counts_t events;
 
   always_comb begin
-    events = ev_decode | ev_parser | ev_verdict | ev_feed | ev_table | ev_queue | ev_framer
-           | ev_commit | ev_copy;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      events = events | ev_lane[lane];
+      ev_unit[lane] = ev_lane[lane];
+      ev_unit[LANES+lane] = ev_am[lane];
+    end
+    ev_unit[2*LANES+0] = ev_deskew;
+    ev_unit[2*LANES+1] = ev_decode;
+    ev_unit[2*LANES+2] = ev_parser;
+    ev_unit[2*LANES+3] = ev_verdict;
+    ev_unit[2*LANES+4] = ev_feed;
+    ev_unit[2*LANES+5] = ev_table;
+    ev_unit[2*LANES+6] = ev_queue;
+    ev_unit[2*LANES+7] = ev_framer;
+    ev_unit[2*LANES+8] = ev_commit;
+    ev_unit[2*LANES+9] = ev_copy;
+  end
+
+  // No counter has more than four sources that can fire in one cycle, so three bits hold the sum.
+  always_comb begin
+    for (int unsigned index = 0; index < NUM_COUNTERS; index++) begin
+      events[index] = '0;
+      for (int unsigned unit = 0; unit < UNIT_EVENTS; unit++) begin
+        events[index] = events[index] + EVENT_COUNT_W'(ev_unit[unit][index]);
+      end
     end
   end
 
@@ -145,6 +171,8 @@ module af_t2t_top
       .tmpl_in_use   (tmpl_in_use),
       .queue_count   (queue_count),
       .lane_locked   (lane_locked),
+      .am_locked     (am_locked),
+      .aligned       (aligned),
       .link_up       (link_up),
       .host_tx_sync  (host_tx_sync),
       .seq_expected  (seq_expected),
@@ -178,12 +206,51 @@ module af_t2t_top
     );
   end
 
-  // 40G marker lock and deskew sit here; lane 0 feeds the decoder directly in 10G and 25G
+  // 40GBASE-R marker lock and deskew; lane 0 feeds the decoder directly in 10G and 25G
+  logic mode_40g;
+  af_am_state_t am_state[LANES];
+  af_lane_blk_t deskew_blk[SLOTS];
   af_lane_blk_t dec_in[SLOTS];
 
-  assign dec_in[0] = lane_blk[0];
-  assign dec_in[1] = '0;
-  assign link_up   = lane_locked[0] && (cfg.mode != MODE_40G);
+  assign mode_40g = (cfg.mode == MODE_40G);
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_am
+    af_am_lock u_am_lock (
+        .clk         (clk),
+        .rst_n       (rst_sync_n),
+        .used        (mode_40g),
+        .block_locked(lane_locked[lane]),
+        .am          (cfg.am),
+        .lane_blk    (lane_blk[lane]),
+        .state       (am_state[lane]),
+        .events      (ev_am[lane])
+    );
+
+    assign am_locked[lane] = am_state[lane].locked;
+  end
+
+  af_deskew u_deskew (
+      .clk         (clk),
+      .rst_n       (rst_sync_n),
+      .active      (mode_40g),
+      .block_locked(lane_locked),
+      .lane_blk    (lane_blk),
+      .am_state    (am_state),
+      .out_blk     (deskew_blk),
+      .aligned     (aligned),
+      .events      (ev_deskew)
+  );
+
+  always_comb begin
+    if (mode_40g) begin
+      dec_in = deskew_blk;
+    end else begin
+      dec_in[0] = lane_blk[0];
+      dec_in[1] = '0;
+    end
+  end
+
+  assign link_up = mode_40g ? (&lane_locked && &am_locked && aligned) : lane_locked[0];
 
   af_beat_t beat;
 
@@ -312,8 +379,8 @@ module af_t2t_top
   );
 
   // TX framer, commit point and output stage
-  af_txblk_t frame_blk;
-  logic frame_blk_take;
+  af_txblk_t frame_blk[SLOTS];
+  logic [TAKE_W-1:0] frame_blk_take;
   af_txblk_t commit_blk;
   logic commit_blk_take;
   logic fast_start;
@@ -352,11 +419,18 @@ module af_t2t_top
       .events          (ev_framer)
   );
 
+  // one block per cycle until the commit point takes two slots
+  logic commit_in_take;
+  logic unused_frame_slot;
+
+  assign frame_blk_take = {1'b0, commit_in_take};
+  assign unused_frame_slot = ^frame_blk[1];
+
   af_tx_commit u_tx_commit (
       .clk           (clk),
       .rst_n         (rst_sync_n),
-      .in_blk        (frame_blk),
-      .in_take       (frame_blk_take),
+      .in_blk        (frame_blk[0]),
+      .in_take       (commit_in_take),
       .out_blk       (commit_blk),
       .out_take      (commit_blk_take),
       .qstate        (qstate),

@@ -45,8 +45,8 @@ module af_tx_framer
     output tram_rsp_t tram_rsp,
 
     // block stream
-    output txblk_t blk,
-    input  logic   blk_take,
+    output txblk_t                blk      [SLOTS],
+    input  logic   [TAKE_W-1:0] blk_take,
 
     // host TX
     input  logic    [127:0] host_tdata,
@@ -149,6 +149,8 @@ module af_tx_framer
   state_e state_q;
   pre_phase_e pre_phase_q;
 
+  txblk_t stream_blk;
+  logic stream_take;
   logic frame_host_q;
   logic [QIDX_W-1:0] qidx_q;
   logic [STAMP_W-1:0] stamp_q;
@@ -575,9 +577,14 @@ module af_tx_framer
       .room_one      (room_one),
       .room_two      (room_two),
       .stream_idle   (stream_idle),
-      .blk           (blk),
-      .blk_take      (blk_take)
+      .blk           (stream_blk),
+      .blk_take      (stream_take)
   );
+
+  // stream to the commit point
+  assign blk[0] = stream_blk;
+  assign blk[1] = '0;
+  assign stream_take = (blk_take != '0);
 
   // frame state
 
