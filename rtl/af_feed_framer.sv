@@ -22,7 +22,8 @@ module af_feed_framer
     output lookup_t                             lookup,
     output logic       [NUM_CHANNELS-1:0][31:0] seq_expected,
     output logic       [NUM_CHANNELS-1:0]       seq_valid,
-    output af_events_t                          events
+    output af_events_t                          events,
+    output af_events_t                          events_second
 );
 
   localparam int unsigned IDX_W = $clog2(BEAT_BYTES);
@@ -421,6 +422,9 @@ module af_feed_framer
       events[CNT_SEQ_DUP] <= seq_dup;
     end
   end
+
+  // second events of a kind in one cycle
+  assign events_second = '0;
 
   // checks
   property p_lookup_in_beat;

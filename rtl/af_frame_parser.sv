@@ -29,7 +29,8 @@ module af_frame_parser
     output parse_evt_t parse_evt,
     output live_t      live,
     output walk_t      walk,
-    output af_events_t events
+    output af_events_t events,
+    output af_events_t events_second
 );
 
   localparam int unsigned IDX_W = $clog2(BEAT_BYTES);
@@ -649,6 +650,9 @@ module af_frame_parser
       events[CNT_FEED_FRAMES] <= group_hit && !group_q;
     end
   end
+
+  // second events of a kind in one cycle
+  assign events_second = '0;
 
   // checks
   property p_sof_closed;

@@ -26,7 +26,8 @@ module af_rx_copy
     output logic    [           0:0] m_tuser,
     output logic                     m_tvalid,
     input  logic                     m_tready,
-    output events_t                  events
+    output events_t                  events,
+    output events_t                  events_second
 );
 
   localparam int unsigned LINE_W = 8 * BEAT_BYTES;
@@ -626,5 +627,8 @@ module af_rx_copy
   assert property (@(posedge clk) disable iff (!rst_n)
       (state == FRAME_OPEN) |-> (frame_len <= frame_limit))
   else $error("af_rx_copy: frame past its reserved room");
+
+  // second events of a kind in one cycle
+  assign events_second = '0;
 
 endmodule

@@ -14,7 +14,8 @@ module af_rx_decode
     input  logic       link_up,
     input  lane_blk_t  in_blk [SLOTS],
     output beat_t      beat,
-    output af_events_t events
+    output af_events_t events,
+    output af_events_t events_second
 );
 
   localparam int unsigned SCRAMBLER_W = 58;
@@ -323,6 +324,9 @@ module af_rx_decode
       events[CNT_SEQUENCE]   <= sequence_error;
     end
   end
+
+  // second events of a kind in one cycle
+  assign events_second = '0;
 
   // checks
   a_sof_aligned :

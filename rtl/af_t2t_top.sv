@@ -93,7 +93,7 @@ module af_t2t_top
   af_tram_rsp_t tram_rsp;
 
   // counter events from every unit, summed per counter
-  localparam int unsigned UNIT_EVENTS = 2 * LANES + 10;
+  localparam int unsigned UNIT_EVENTS = 2 * LANES + 15;
 
   af_events_t ev_lane[LANES];
   af_events_t ev_am[LANES];
@@ -107,6 +107,11 @@ module af_t2t_top
   af_events_t ev_framer;
   af_events_t ev_commit;
   af_events_t ev_copy;
+  af_events_t ev_decode_second;
+  af_events_t ev_parser_second;
+  af_events_t ev_verdict_second;
+  af_events_t ev_feed_second;
+  af_events_t ev_copy_second;
   af_events_t ev_unit[UNIT_EVENTS];
   af_event_counts_t events;
 
@@ -115,16 +120,21 @@ module af_t2t_top
       ev_unit[lane] = ev_lane[lane];
       ev_unit[LANES+lane] = ev_am[lane];
     end
-    ev_unit[2*LANES+0] = ev_deskew;
-    ev_unit[2*LANES+1] = ev_decode;
-    ev_unit[2*LANES+2] = ev_parser;
-    ev_unit[2*LANES+3] = ev_verdict;
-    ev_unit[2*LANES+4] = ev_feed;
-    ev_unit[2*LANES+5] = ev_table;
-    ev_unit[2*LANES+6] = ev_queue;
-    ev_unit[2*LANES+7] = ev_framer;
-    ev_unit[2*LANES+8] = ev_commit;
-    ev_unit[2*LANES+9] = ev_copy;
+    ev_unit[2*LANES+0]  = ev_deskew;
+    ev_unit[2*LANES+1]  = ev_decode;
+    ev_unit[2*LANES+2]  = ev_parser;
+    ev_unit[2*LANES+3]  = ev_verdict;
+    ev_unit[2*LANES+4]  = ev_feed;
+    ev_unit[2*LANES+5]  = ev_table;
+    ev_unit[2*LANES+6]  = ev_queue;
+    ev_unit[2*LANES+7]  = ev_framer;
+    ev_unit[2*LANES+8]  = ev_commit;
+    ev_unit[2*LANES+9]  = ev_copy;
+    ev_unit[2*LANES+10] = ev_decode_second;
+    ev_unit[2*LANES+11] = ev_parser_second;
+    ev_unit[2*LANES+12] = ev_verdict_second;
+    ev_unit[2*LANES+13] = ev_feed_second;
+    ev_unit[2*LANES+14] = ev_copy_second;
   end
 
   // No counter has more than four sources that can fire in one cycle, so three bits hold the sum.
@@ -255,13 +265,14 @@ module af_t2t_top
   af_beat_t beat;
 
   af_rx_decode u_rx_decode (
-      .clk    (clk),
-      .rst_n  (rst_sync_n),
-      .enable (cfg.enable),
-      .link_up(link_up),
-      .in_blk (dec_in),
-      .beat   (beat),
-      .events (ev_decode)
+      .clk          (clk),
+      .rst_n        (rst_sync_n),
+      .enable       (cfg.enable),
+      .link_up      (link_up),
+      .in_blk       (dec_in),
+      .beat         (beat),
+      .events       (ev_decode),
+      .events_second(ev_decode_second)
   );
 
   // parser
@@ -271,15 +282,16 @@ module af_t2t_top
   af_walk_t walk;
 
   af_frame_parser u_frame_parser (
-      .clk      (clk),
-      .rst_n    (rst_sync_n),
-      .cfg      (cfg),
-      .beat     (beat),
-      .pbeat    (pbeat),
-      .parse_evt(parse_evt),
-      .live     (live),
-      .walk     (walk),
-      .events   (ev_parser)
+      .clk          (clk),
+      .rst_n        (rst_sync_n),
+      .cfg          (cfg),
+      .beat         (beat),
+      .pbeat        (pbeat),
+      .parse_evt    (parse_evt),
+      .live         (live),
+      .walk         (walk),
+      .events       (ev_parser),
+      .events_second(ev_parser_second)
   );
 
   // FCS and verdict
@@ -295,29 +307,31 @@ module af_t2t_top
   );
 
   af_verdict u_verdict (
-      .clk      (clk),
-      .rst_n    (rst_sync_n),
-      .parse_evt(parse_evt),
-      .fcs_res  (fcs_res),
-      .vbc      (vbc),
-      .vstate   (vstate),
-      .events   (ev_verdict)
+      .clk          (clk),
+      .rst_n        (rst_sync_n),
+      .parse_evt    (parse_evt),
+      .fcs_res      (fcs_res),
+      .vbc          (vbc),
+      .vstate       (vstate),
+      .events       (ev_verdict),
+      .events_second(ev_verdict_second)
   );
 
   // feed framer
   af_lookup_t lookup;
 
   af_feed_framer u_feed_framer (
-      .clk         (clk),
-      .rst_n       (rst_sync_n),
-      .cfg         (cfg),
-      .cnt_clear   (cnt_clear),
-      .walk        (walk),
-      .vbc         (vbc),
-      .lookup      (lookup),
-      .seq_expected(seq_expected),
-      .seq_valid   (seq_valid),
-      .events      (ev_feed)
+      .clk          (clk),
+      .rst_n        (rst_sync_n),
+      .cfg          (cfg),
+      .cnt_clear    (cnt_clear),
+      .walk         (walk),
+      .vbc          (vbc),
+      .lookup       (lookup),
+      .seq_expected (seq_expected),
+      .seq_valid    (seq_valid),
+      .events       (ev_feed),
+      .events_second(ev_feed_second)
   );
 
   // trigger table
@@ -458,18 +472,19 @@ module af_t2t_top
 
   // RX copy
   af_rx_copy u_rx_copy (
-      .clk     (clk),
-      .rst_n   (rst_sync_n),
-      .cfg     (cfg),
-      .pbeat   (pbeat),
-      .vbc     (vbc),
-      .m_tdata (m_axis_rx_tdata),
-      .m_tkeep (m_axis_rx_tkeep),
-      .m_tlast (m_axis_rx_tlast),
-      .m_tuser (m_axis_rx_tuser),
-      .m_tvalid(m_axis_rx_tvalid),
-      .m_tready(m_axis_rx_tready),
-      .events  (ev_copy)
+      .clk          (clk),
+      .rst_n        (rst_sync_n),
+      .cfg          (cfg),
+      .pbeat        (pbeat),
+      .vbc          (vbc),
+      .m_tdata      (m_axis_rx_tdata),
+      .m_tkeep      (m_axis_rx_tkeep),
+      .m_tlast      (m_axis_rx_tlast),
+      .m_tuser      (m_axis_rx_tuser),
+      .m_tvalid     (m_axis_rx_tvalid),
+      .m_tready     (m_axis_rx_tready),
+      .events       (ev_copy),
+      .events_second(ev_copy_second)
   );
 
 endmodule

@@ -17,7 +17,8 @@ module af_verdict
     input  fcs_res_t                       fcs_res,
     output vbc_t                           vbc,
     output logic       [NUM_FIDS-1:0][1:0] vstate,
-    output events_t                        events
+    output events_t                        events,
+    output events_t                        events_second
 );
 
   localparam int unsigned CAUSES = $bits(cause_t);
@@ -212,6 +213,9 @@ module af_verdict
       events[CNT_UDP_LENGTH] <= cause_event.udp_length;
     end
   end
+
+  // second events of a kind in one cycle
+  assign events_second = '0;
 
   // checks
   for (genvar id = 0; id < NUM_FIDS; id++) begin : g_check
