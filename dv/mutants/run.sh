@@ -17,7 +17,7 @@ if [ -z "$rows" ]; then
   exit 1
 fi
 
-survivors=0 errors=0 killed=0
+survivors=0 errors=0 killed=0 equivalent=0
 while IFS=$'\t' read -r id _ file line klass old new test; do
   copy="$work/m$id"
   mkdir -p "$copy"
@@ -46,6 +46,17 @@ lines[line - 1] = lines[line - 1].replace(old, new, 1)
 open(path, "w").write("\n".join(lines))
 PY
   log="$copy/run.log"
+  # a row whose test is "equivalence" is a fault that no test can see, proved so here
+  if [ "$test" = equivalence ]; then
+    if bash "$root/dv/mutants/equiv.sh" "$root" "$copy" "$file" >"$log" 2>&1; then
+      echo "EQUIVAL  m$id $klass $file:$line: $(tail -n 1 "$log")"
+      equivalent=$((equivalent + 1))
+    else
+      echo "SURVIVED m$id $klass $file:$line: $(tail -n 1 "$log")"
+      survivors=$((survivors + 1))
+    fi
+    continue
+  fi
   if ! (cd "$copy" && make -n "$test" BUILD="$copy/build" && slang -q --top af_t2t_top -f rtl/af_t2t_top.f) \
     >"$copy/build.log" 2>&1; then
     echo "ERROR    m$id does not build: $file:$line"
@@ -70,5 +81,5 @@ PY
   fi
 done <<<"$rows"
 
-echo "mutants $unit: $killed killed, $survivors survived, $errors errors"
+echo "mutants $unit: $killed killed, $equivalent proved equivalent, $survivors survived, $errors errors"
 [ "$survivors" -eq 0 ] && [ "$errors" -eq 0 ]
