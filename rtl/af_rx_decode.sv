@@ -1,7 +1,8 @@
-// Descrambler and 64b/66b receive decode. Each valid block of a locked lane is descrambled in slot
-// order and decoded into one registered beat of up to two slots, with the frame bytes marked in
-// keep. A start opens a frame at the byte after its preamble, a terminate ends it, and any other
-// control block, link loss or disable closes it with an error.
+// Descrambler and 64b/66b receive decode. Each valid block of a locked link is descrambled and
+// decoded in slot order, slot 0 then slot 1, into one registered beat with the frame bytes marked
+// in keep. A start opens a frame at the byte after its preamble, a terminate ends it, and any other
+// control block, link loss or disable closes it with an error. A beat can end one frame and open
+// the next (close with sof) or open and end one short frame (sof with eof).
 module af_rx_decode
   import af_pkg::*;
 #(
@@ -12,7 +13,8 @@ module af_rx_decode
     input  logic       rst_n,
     input  logic       enable,
     input  logic       link_up,
-    input  lane_blk_t  in_blk [SLOTS],
+    input  logic       seed_first,
+    input  lane_blk_t  in_blk       [SLOTS],
     output beat_t      beat,
     output af_events_t events,
     output af_events_t events_second
@@ -51,6 +53,8 @@ module af_rx_decode
   logic [3:0] start_offset_next;
   logic poison;
   logic poison_next;
+  logic seeded;
+  logic [SLOTS-1:0] seed_slot;
 
   logic [SLOTS-1:0] slot_active;
   logic [SLOTS-1:0][PAYLOAD_W-1:0] payload;
@@ -61,6 +65,10 @@ module af_rx_decode
   logic [SLOTS-1:0] header_bad;
   logic [SLOTS-1:0] type_bad;
   logic receive;
+  logic lost;
+  logic [SLOTS-1:0] slot_open;
+  logic [SLOTS-1:0] slot_end;
+  logic [3:0] open_index;
   beat_t beat_next;
   beat_t beat_marks;
   logic [BEAT_SLOT_BYTES-1:0][7:0] beat_data;
@@ -85,6 +93,18 @@ module af_rx_decode
       end
     end
   end
+
+  // 40GBASE-R seed block, the first one after link-up
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seeded <= 1'b0;
+    end else begin
+      seeded <= link_up && (seeded || in_blk[0].valid || in_blk[1].valid);
+    end
+  end
+
+  assign seed_slot[0] = seed_first && link_up && !seeded && in_blk[0].valid;
+  assign seed_slot[1] = seed_first && link_up && !seeded && in_blk[1].valid && !in_blk[0].valid;
 
   // block classification
   always_comb begin
@@ -180,6 +200,13 @@ module af_rx_decode
         block_class[slot] = CLASS_INVALID;
       end
 
+      // The seed block was descrambled with the history of a block that the deskew dropped, so
+      // it counts nothing and the frame state passes over it as over an idle outside a frame.
+      if (seed_slot[slot]) begin
+        header_bad[slot] = 1'b0;
+        type_bad[slot]   = 1'b0;
+      end
+
       // terminate data bytes follow the type byte
       if (block_class[slot] == CLASS_TERMINATE) begin
         slot_data[slot*SLOT_BYTES+:SLOT_BYTES] = slot_bytes_t'({
@@ -200,6 +227,10 @@ module af_rx_decode
     poison_next = poison;
     sequence_error = 1'b0;
     receive = link_up && enable;
+    lost = !receive && (frame_state == FRAME_OPEN);
+    slot_open = '0;
+    slot_end = '0;
+    open_index = '0;
 
     beat_next = '0;
     beat_next.valid = |slot_active;
@@ -208,25 +239,20 @@ module af_rx_decode
 
     // link loss or disable closes the open frame and drops a pending start
     if (!receive) begin
-      if (frame_state == FRAME_OPEN) begin
-        beat_next.valid = 1'b1;
-        beat_next.eof   = 1'b1;
-        beat_next.err   = 1'b1;
-      end
       frame_state_next = FRAME_IDLE;
     end
 
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       slot_keep = '0;
-      if (slot_active[slot] && receive) begin
+      if (slot_active[slot] && receive && !seed_slot[slot]) begin
         case (block_class[slot])
           CLASS_DATA, CLASS_INVALID: begin
             if (frame_state_next == FRAME_PREAMBLE) begin
               for (int unsigned lane = 0; lane < SLOT_BYTES; lane++) begin
                 slot_keep[lane] = (4'(lane) >= start_offset_next);
               end
-              beat_next.sof = 1'b1;
-              beat_next.sof_idx = 4'(slot * SLOT_BYTES) | start_offset_next;
+              slot_open[slot] = 1'b1;
+              open_index = 4'(slot * SLOT_BYTES) | start_offset_next;
               frame_state_next = FRAME_OPEN;
               poison_next = 1'b0;
             end else if (frame_state_next == FRAME_OPEN) begin
@@ -243,13 +269,13 @@ module af_rx_decode
               for (int unsigned lane = 0; lane < SLOT_BYTES; lane++) begin
                 slot_keep[lane] = (4'(lane) < term_bytes[slot]);
               end
-              beat_next.eof = 1'b1;
+              slot_end[slot] = 1'b1;
             end
             frame_state_next = FRAME_IDLE;
           end
           CLASS_START: begin
             if (frame_state_next == FRAME_OPEN) begin
-              beat_next.eof = 1'b1;
+              slot_end[slot] = 1'b1;
               poison_next = 1'b1;
               sequence_error = 1'b1;
             end
@@ -258,7 +284,7 @@ module af_rx_decode
           end
           CLASS_CONTROL: begin
             if (frame_state_next == FRAME_OPEN) begin
-              beat_next.eof = 1'b1;
+              slot_end[slot] = 1'b1;
               poison_next = 1'b1;
               sequence_error = 1'b1;
             end
@@ -270,10 +296,17 @@ module af_rx_decode
         endcase
       end
       beat_next.keep[slot*SLOT_BYTES+:SLOT_BYTES] = slot_keep;
-      if ((frame_state_next == FRAME_OPEN) || beat_next.eof) begin
-        beat_next.err = beat_next.err || poison_next;
-      end
     end
+
+    // Two boundaries in one beat are either an open in slot 0 and an end in slot 1, or an end at a
+    // start in slot 0 and an open in slot 1, which is the close. Either way poison_next belongs to
+    // the frame open after the beat or, with none open, to the frame that ended in it.
+    beat_next.valid = beat_next.valid || lost;
+    beat_next.close = slot_end[0] && slot_open[1];
+    beat_next.sof = |slot_open;
+    beat_next.sof_idx = open_index;
+    beat_next.eof = lost || ((|slot_end) && !beat_next.close);
+    beat_next.err = lost || (((frame_state_next == FRAME_OPEN) || (|slot_end)) && poison_next);
   end
 
   // state registers
@@ -325,8 +358,17 @@ module af_rx_decode
     end
   end
 
-  // second events of a kind in one cycle
-  assign events_second = '0;
+  // Second events of a kind in one cycle. A frame opens only in the slot after a start, so two
+  // sequence errors never share a beat.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      events_second <= '0;
+    end else begin
+      events_second                 <= '0;
+      events_second[CNT_SYNC_HDR]   <= &(slot_active & header_bad);
+      events_second[CNT_BLOCK_TYPE] <= &(slot_active & type_bad);
+    end
+  end
 
   // checks
   a_sof_aligned :
@@ -344,6 +386,35 @@ module af_rx_decode
   a_eof_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (beat.sof || beat.eof) |-> beat.valid)
   else $error("af_rx_decode: frame mark in an empty beat");
+
+  a_close_sof :
+  assert property (@(posedge clk) disable iff (!rst_n) beat.close |-> (beat.sof && !beat.eof))
+  else $error("af_rx_decode: close without sof or with eof");
+
+  a_close_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    beat.close |-> (beat.sof_idx[3] && (beat.keep[SLOT_BYTES-1:0] == '0)))
+  else $error("af_rx_decode: close with the new frame outside slot 1");
+
+  a_short_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) (beat.sof && beat.eof) |-> !beat.sof_idx[3])
+  else $error("af_rx_decode: frame opened in slot 1 ends in the same beat");
+
+  a_one_open :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(slot_open))
+  else $error("af_rx_decode: two frame starts in one beat");
+
+  a_one_end :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(slot_end))
+  else $error("af_rx_decode: two frame ends in one beat");
+
+  a_second_event :
+  assert property (@(posedge clk) disable iff (!rst_n) (events_second & ~events) == '0)
+  else $error("af_rx_decode: second event without a first");
+
+  a_seed_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) (seed_slot != '0) |-> (frame_state == FRAME_IDLE))
+  else $error("af_rx_decode: seed block with a frame in progress");
 
   a_state_legal :
   assert property (@(posedge clk) disable iff (!rst_n) frame_state inside {FRAME_IDLE, FRAME_PREAMBLE, FRAME_OPEN})

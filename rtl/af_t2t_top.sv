@@ -269,6 +269,7 @@ module af_t2t_top
       .rst_n        (rst_sync_n),
       .enable       (cfg.enable),
       .link_up      (link_up),
+      .seed_first   (mode_40g),
       .in_blk       (dec_in),
       .beat         (beat),
       .events       (ev_decode),
