@@ -167,13 +167,14 @@ slots a beat can hold two:
    * - Slot 0, slot 1
      - Marks
      - Meaning
-   * - start, data (a frame open before)
+   * - start, data or invalid (a frame open before)
      - ``close``, ``sof`` at 8 or 12
      - The open frame ends with an error at the start block, with no bytes in this beat. The new
        frame opens in slot 1, and ``eof`` stays clear and ``err`` belongs to it.
-   * - data opening a frame, then terminate or any control block
+   * - data or invalid opening a frame, then terminate or any other control block
      - ``sof`` at 0 or 4, ``eof``
-     - One frame of at most 12 bytes opens and ends in the beat, and ``err`` is its own.
+     - One frame of at most 15 bytes (8 and a terminate with 7) opens and ends in the beat, and
+       ``err`` is its own.
    * - terminate, start
      - ``eof``
      - The frame ends in slot 0. The next frame's first byte is in the next beat.
@@ -182,6 +183,10 @@ slots a beat can hold two:
 beat with the frame ID of the frame it carries (``fid``) and, with ``close``, the ID of the frame
 that ends (``close_fid``). Every unit that follows frames takes both boundaries of such a beat in
 one cycle, and beats with two boundaries can follow each other back to back.
+
+A frame that was already closed at ``MAX_FRAME`` has ended for the parser, so the parser clears
+``close`` on its tagged beat when the start that ends such a frame arrives. The tagged beat then
+opens the new frame only.
 
 Pipeline and latency
 --------------------
@@ -257,7 +262,8 @@ stream, slot 0 before slot 1. Blocks are decoded as in IEEE 802.3 Clause 49, slo
   ``MAX_FRAME`` bytes and fails as a giant. The bytes up to the next start are ignored. Each frame
   uses the ``MAX_FRAME`` value in force when it opened.
 * A start whose frame closes before its first byte has arrived opens nothing, so a terminate
-  directly after a start opens nothing.
+  directly after a start opens nothing. An invalid block directly after a start opens the frame
+  with its bytes, as a data block would, and fails it.
 * Lock state travels with each block: the block that completes block lock is not decoded, and the
   block whose header loses it still is.
 
@@ -314,6 +320,11 @@ one frame can move several counters, and ``RX_FAIL`` counts the frame once. The 
 cause once as it becomes known and again in the frame's final set, and the verdict counts it from
 one of the two, never both.
 
+A frame that a ``close`` ends is judged as if a terminate with no data bytes had followed its last
+beat, so it fails PCS and can also fail runt and length. Its bad event would share the cycle with
+the new frame's (an ``err`` in that beat), so these last causes go out in its final set only, with
+the done event in the same cycle. The new frame's allocation comes in that cycle too.
+
 The live count becomes known one beat after the beat that completes the IP total length, because
 the prediction is registered. After the frame ends the live count reads closed, with the frame ID
 kept.
@@ -323,8 +334,26 @@ Verdict timing
 
 Fail is broadcast as soon as any cause is known, and it is final. Pass is broadcast at most
 *V* = 5 cycles after the cycle in which the block that ends the frame (the terminate, or the block
-that closes it) is at ``rx_block``. The verdict table keeps the state of the last 16 IDs (free,
-pending, pass, fail) and broadcasts each verdict once.
+that closes it) is at ``rx_block``, counted in 40GBASE-R from the block's stamp as the deskew gives
+it. The verdict table keeps the state of the last 16 IDs (free, pending, pass, fail) and
+broadcasts each verdict once.
+
+The FCS check takes one beat per cycle and gives its result one cycle after the beat leaves the
+decoder, in the same cycle as the parser's done event for the frame. The broadcast follows one
+cycle later, so pass leaves two cycles after the beat that ends the frame leaves the decoder. That
+is 4 cycles after the ending block is at ``rx_block`` in 10GBASE-R and 25GBASE-R. In 40GBASE-R the
+deskew read-out adds one cycle when the ending block is in the first pair of its round, which gives
+5, and two cycles when it is in the second pair, which gives 6. So *V* is 6 in 40GBASE-R for a
+frame that ends in the second pair of a round. The margin for 40GBASE-R (see Margin *M*) allows for
+both read-out cycles.
+
+A beat with ``close`` can make two verdicts known in one cycle: the closed frame's, from its done
+event, and the new frame's, from an early failure in its first beat. Both states change in that
+cycle, and both verdicts and their causes count in that cycle, the second of a kind on the second
+event vector. The broadcast carries one ID per cycle, so the second fail goes out one cycle later.
+A pass is never held back, because it needs the frame's done event and the parser gives one per
+cycle. A held-back fail goes ahead of a fail that becomes known in its cycle, so no fail waits more
+than one cycle.
 
 Triggers
 --------
@@ -353,6 +382,10 @@ Fields are the instrument ID (u32), the price (s64) and the quantity (u32) at th
 offsets from the message start. Every field starts at offset 3 or more and the fields do not
 overlap, so a triggering message is at least 19 bytes, the last field of one message ends at
 least 16 bytes after the last field of the one before, and at most one lookup completes per beat.
+
+The walk reads two length prefixes per beat in every mode, which keeps up with 8-byte messages
+back to back in 16-byte beats. Two matched messages of 8 to 18 bytes can then overrun in the same
+beat, and each counts in ``FEED_OVERRUN``.
 
 Sequence tracking
 ~~~~~~~~~~~~~~~~~
@@ -496,6 +529,32 @@ Every TX frame, order or host, is encoded with the start in lane 0:
 Blocks are scrambled with 1 + x^39 + x^58 over the payload (the state starts at all ones after
 reset and runs over every block). The output stage sends an idle block when it has nothing else.
 
+Block stream
+~~~~~~~~~~~~
+
+The framer reads one 16-byte line per cycle from the template RAM or the host TX buffer, patches
+it and writes its two data blocks into a block stream of eight blocks. The commit point and the
+output stage take up to two blocks per cycle from it. A queued order or a host frame writes its
+own start block, one cycle after it is chosen at the earliest, and its first data blocks follow
+one cycle later. A fast-path order has two data blocks in the stream in the cycle after the fire
+and two more in the cycle after that.
+
+In 40GBASE-R the FCS and terminate blocks go in the cycle after the frame's last line. When the
+last line holds fewer than eight bytes, the line before it writes its second block one cycle late,
+so from its first data block to its terminate the frame goes in at one block per cycle or more. A
+frame in the stream is therefore never starved, whatever the taker asks for. From the cycle its
+first data block is taken until its last block is taken, slot 0 always holds one of its blocks,
+and slot 1 does too once the frame's last block is in the stream, unless slot 0 holds that last
+block. The next frame can be chosen in the cycle the FCS and terminate go in, so its start block
+follows the gap's last idle at once, and back-to-back frames of 60 bytes keep up with the line
+rate. Host frames follow each other like orders.
+
+In 10GBASE-R and 25GBASE-R the output stage takes one block per request, and the framer keeps the
+timing it had with a one-block stream. The FCS and terminate go in three cycles after the last
+line, the next frame is chosen only once the gap's idles are in the stream, and a host frame only
+once the stream has drained, so an order fired meanwhile does not wait behind it. The guarantee
+above then holds for a taker of at most one block per cycle.
+
 Commit rule and killed orders
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -515,6 +574,12 @@ block. A 64-byte template has its whole FCS in a T4 block, which becomes an erro
 decision is latched for the rest of the frame, and ``KILL`` or ``ORDER_GOOD`` counts the order when
 its last block leaves.
 
+The stream reaches the commit stage in two slots, so the commit block, the rest of the FCS and the
+terminate block can sit in either slot, together in one cycle or spread over two. The decision
+taken at the commit block, with that cycle's broadcast, applies to a block of the same order in
+slot 1 of the same cycle as well as to every later one. An order's last block is followed by at
+least a start block before another order's last block, so at most one order ends per cycle.
+
 Because a late verdict kills the order, the speculation rule needs no timer. The prediction only
 decides how often good orders survive, never whether bad ones escape.
 
@@ -532,6 +597,19 @@ RX copy
 The copy unit repacks each frame to 16-byte beats from byte 0 and holds the last beat until the
 frame's verdict arrives, which sets ``tuser[0]``. A frame is admitted at its first byte only if
 the buffer has room for ``MAX_FRAME`` bytes, so a copied frame is never cut.
+
+A beat with ``close`` ends one frame and opens the next. The ended frame's last partial line is
+written first and counts in the room test of the new frame, whose bytes start a new line at byte
+0. A frame that opens and ends in one beat takes one line. One beat opens at most one frame, so
+``COPY_FRAMES`` and ``COPY_DROP`` count at most once per cycle.
+
+The packing decisions (admission, fit and line count) are registered before the bytes are merged
+into lines, which keeps them off the wide multiplexers. A line is written to the buffer three
+cycles after its beat leaves the parser at the earliest.
+
+The copy reads ``MAX_FRAME`` two cycles after the parser. If the register is lowered in between, a
+frame can outgrow the room reserved for it. The copy then keeps the beats that fit, leaves out the
+rest of the frame and flags it failed.
 
 40GBASE-R
 ---------
@@ -563,42 +641,71 @@ Marker lock
 ~~~~~~~~~~~
 
 Each lane's ``af_am_lock`` counts the lane's valid blocks while the lane holds block lock in
-40GBASE-R. A block that matches any marker *l* starts a candidate. If the block ``AM_INTERVAL`` + 1
-valid blocks later matches the same marker, the lane gains marker lock on PCS lane *l*; if not,
-the search starts again, and that block can start a new candidate. With lock held, every block at
-the marker position is a marker slot. A slot that matches the lane's marker clears the miss count,
-and one that does not adds one to it. The fourth miss in a row drops marker lock and counts in
-``AM_LOCK_LOSS``. Block lock loss drops marker lock without counting there.
+40GBASE-R. A block that matches any marker *l* starts a candidate (the lowest *l* if it matches
+several). The blocks in between are not looked at. If the block ``AM_INTERVAL`` + 1 valid blocks
+later matches the same marker, the lane gains marker lock on PCS lane *l*. If not, the search
+starts again, and that block can start a new candidate.
+
+With lock held, every block at the marker position is a marker slot, whether it matches or not.
+The block that gains lock is not a slot, so the first slot is ``AM_INTERVAL`` + 1 valid blocks
+after it. The unit flags a slot to the deskew in the same cycle as the block is in the lane input
+register, while lock and the PCS lane number are registered. A slot that matches the lane's marker
+clears the miss count, and one that does not adds one to it. The fourth miss in a row drops marker
+lock and counts in ``AM_LOCK_LOSS``, and that slot can start a new candidate. Block lock loss, or
+leaving 40GBASE-R, drops marker lock without counting.
 
 At every matching marker slot whose previous marker slot was also seen in lock, the lane compares
 the received BIP3 with the one it computed, and a mismatch counts in ``BIP[l]`` of its PCS lane.
-BIP7 is not checked.
+The first comparison after lock is therefore made at the second slot. BIP7 is not checked.
 
 Deskew and read-out
 ~~~~~~~~~~~~~~~~~~~
 
 ``af_deskew`` holds one FIFO of 48 blocks per physical lane, written from the lane input
-register. Alignment starts once all four lanes hold marker lock on four different PCS lanes. Each
-lane's FIFO then stores blocks from its next marker slot on, so every FIFO starts with the same
-marker round. When all four FIFOs hold their marker, the lanes are aligned, ``STATUS.ALIGNED``
-rises, the marker round is dropped and read-out starts. Up to 32 blocks of skew between lanes are
-absorbed. The FIFO depth leaves room for the marker, the read-out and the rate difference of
-lanes within 200 ppm of each other.
+register. Marker slots are never written, so a marker round costs no read-out cycle. Alignment
+starts once all four lanes hold marker lock on four different PCS lanes. Each lane's FIFO then
+stores the blocks after its next marker slot, so every FIFO starts with the same round. The cycle
+after the last lane's marker slot was in the lane input register, the lanes are aligned,
+``STATUS.ALIGNED`` rises and read-out starts. Up to 32 blocks of skew between lanes are absorbed,
+and the rest of the depth takes the rate difference of lanes within 200 ppm of each other and
+bursts of blocks from the gearboxes.
 
-Read-out runs in PCS lane order whatever the physical lane order. A round leaves as two pairs,
-PCS lanes 0 and 1 in slots 0 and 1 of one beat and PCS lanes 2 and 3 in the next beat that can
-take them, so slot 0 always carries PCS lane 0 or 2. A pair leaves once both its blocks are in
-their FIFOs. A pair whose later block is in the lane input register in cycle *t* is at the
-decoder's input in cycle *t* + 1, the second pair of a round one cycle after the first at the
-earliest. Each block read out carries as its stamp the latest arrival among itself and every
-block read out before it since alignment, which is what the latency target counts from. Every
-``AM_INTERVAL`` + 1 rounds the four heads must be a marker round, which is dropped.
+Read-out runs in PCS lane order whatever the physical lane order, up to two blocks per cycle in
+slot order, and a block never waits to fill a beat. A block leaves once it is in its FIFO or in the
+lane input register and every block before it has left. Let *a* be the cycle a block was in the
+lane input register and *d* the cycle the block before it reached the decoder's input. The block
+joins that beat in slot 1 if *a* + 1 <= *d* and the block before it is in slot 0. Otherwise it is
+in slot 0 in cycle max(*a* + 1, *d* + 1). The first block after alignment is PCS lane 0 of the
+round after the markers, and it can leave in the cycle after ``ALIGNED`` rises.
+
+For example, with the lane of PCS lane 3 a few blocks behind, the PCS lane 2 block of a round
+leaves in the cycle after it arrives, alone in slot 0 if the PCS lane 3 block is not there yet.
+It does not wait for its neighbour, so a trigger that completes on PCS lane 2 is not held by the
+lagging lane. When the four blocks of a round arrive together they leave in two beats, PCS lanes 0
+and 1 first.
+
+Each block read out carries as its stamp the latest arrival among itself and every block read
+out before it since alignment, which is what the latency target counts from. Stamps wrap, so one
+stamp is later than another when their 16-bit difference is below 32,768.
+
+Each lane marks the first block it writes after a marker slot. The four blocks of a round must
+agree on the mark, because the lanes pass their markers in the same round. A round that does not
+is a marker round that is not whole.
 
 Alignment is lost, and the FIFOs are flushed, when any lane loses block lock or marker lock, when
-two lanes report the same PCS lane, when a FIFO overflows (more skew than it holds) or when a
-marker round is not whole at the head. ``ALIGN_LOSS`` counts when ``ALIGNED`` falls and when an
-alignment attempt ends with an overflow. Alignment then starts again with whatever skew the lanes
-now have.
+two lanes report the same PCS lane, when a block arrives at a FIFO that holds 48 blocks (more skew
+than it holds), or when a round at the head is not whole. No block leaves in the cycle the loss is
+found. ``ALIGN_LOSS`` counts when ``ALIGNED`` falls, and leaving 40GBASE-R clears alignment
+without counting. Alignment then starts again with whatever skew the lanes now have.
+
+An attempt that began while the markers of one round were still arriving would start the lanes
+that had already passed theirs one round late. So an attempt starts only when every lane, or no
+lane, has had a marker slot within its last 40 blocks (a lane out of marker lock counts as having
+just had one). Because 40 blocks is more than the skew, all four lanes then wait for markers of the
+same round. This needs ``AM_INTERVAL`` + 1 above 40 plus the skew, which holds for an interval of
+127 or more. At smaller intervals it holds only for less skew, or when the lane that lags most is
+the last to gain marker lock. A FIFO that overflows during an attempt ends it, and ``ALIGN_LOSS``
+counts that too.
 
 The link is up in 40GBASE-R when all four lanes hold block lock and marker lock and the lanes are
 aligned. When it goes down, an open frame is closed with an error as in the other modes. After
@@ -609,18 +716,33 @@ Transmit
 ~~~~~~~~
 
 In 40GBASE-R the four lanes request in the same cycle, at least two cycles apart, and
-``af_tx_lanes`` answers each request round with four blocks in PCS lane order, PCS lane *l* on
-lane *l*. It scrambles them as one stream, PCS lane 0 first, with the state carried from round
-to round. Every ``AM_INTERVAL`` + 1 rounds it sends a marker round instead, each lane with its own
-marker and BIP3 over its blocks since its previous marker. The first round after the output stage
-enters 40GBASE-R is a marker round, with BIP3 zero. Markers take no data, so a marker round only
-delays what follows.
+``af_tx_lanes`` answers each request round one cycle later with four blocks in PCS lane order, PCS
+lane *l* on lane *l*. The blocks wait in an eight-entry block FIFO, which takes up to two blocks
+per cycle from the commit point while three entries are free. The start block of a fast-path order
+is written into the FIFO in its ``fast_start`` cycle, behind any blocks taken in that cycle, and
+the third free entry keeps room for it. Every cycle the next round is built from the FIFO head and
+scrambled as one stream, PCS lane 0 first, with the state carried from round to round, so a request
+only loads the lane registers.
 
-The start block of an order or a host frame can take any position in a round, but the blocks that
-follow it in that round must be the frame's next blocks and ready. If they are not, the start
-takes a later position, with idles before it, and in the last position it needs none. Inside a
-frame every round finds its four blocks ready, so a frame once started is never broken by an idle
-at any lane rate.
+Every ``AM_INTERVAL`` + 1 rounds a marker round is sent instead, each lane with its own marker and
+BIP3 over its blocks since its previous marker. BIP3 is gathered from the lane registers in the
+cycle after each round, which is in time because rounds are two cycles apart. The first round
+after the output stage enters 40GBASE-R is a marker round, with BIP3 zero. Markers take no data and
+leave the scrambler alone, so a marker round only delays what follows.
+
+Between frames the stream's idles are sent as they come, and an idle fills any position the FIFO
+cannot. A start block in position *k* of a round needs the frame's next 3 - *k* blocks behind it
+in the FIFO. In the last position it needs its next block there too, or two blocks of the frame
+arriving from the commit point in that cycle. If they are not there, the start takes a later
+position with idles before it. The rule for the last position keeps a frame from starting before
+its stream has begun: the round after the start needs four blocks, and the first data blocks of a
+fast-path order reach the output stage a cycle after its start. After that the framer's stream
+runs ahead of the FIFO at up to two blocks per cycle, so inside a frame every round finds its four
+blocks ready and a frame is never broken by an idle at any lane rate.
+
+For example, if a queued order's start block reaches the FIFO head while the FIFO holds only one of
+its data blocks, the round sends idle, idle, start and that data block, and the next round
+continues with the frame.
 
 Counters
 --------

@@ -58,7 +58,8 @@ Lane ports
    * - ``tx_ready[3:0]``
      - in
      - Block request from the lane's TX gearbox. In 40GBASE-R the four requests arrive in the
-       same cycle, and two requests of one lane are at least two cycles apart in every mode.
+       same cycle. In 10GBASE-R and 40GBASE-R two requests of one lane are at least two cycles apart
+       (0.39 requests per cycle), and in 25GBASE-R they can come in adjacent cycles.
    * - ``tx_block[3:0][65:0]``
      - out
      - The block answering the request of the previous cycle, in the same bit order as
@@ -217,6 +218,10 @@ Enable and mode
 low. A write to ``CTRL`` while ``ENABLE`` is high leaves ``MODE`` unchanged whatever it carries,
 and if the written ``MODE`` differs from the held one it sets ``FLAGS.MODE_IGNORED``. The other
 fields of that write take effect. A ``MODE`` value of 3 is ignored and flagged in the same way.
+
+Lane 0 keeps its block lock across a mode change. Lanes 1 to 3 search for lock only in
+40GBASE-R, so they start afresh on entering it, and leaving it drops their block lock and marker
+lock without counting in ``LOCK_LOSS`` or ``AM_LOCK_LOSS``.
 
 While ``ENABLE`` is low, block lock still runs, but no frame is opened: a frame open when
 ``ENABLE`` falls is closed with an error and fails. Clearing ``ENABLE`` cancels every order that
@@ -570,10 +575,13 @@ an event in that cycle is lost.
      - A fail verdict.
    * - 0x200C
      - ``SYNC_HDR``
-     - A block with an invalid sync header on a locked used lane.
+     - A decoded block with an invalid sync header. In 10GBASE-R and 25GBASE-R every block of the
+       locked lane is decoded. In 40GBASE-R only blocks read out of the deskew are, so blocks
+       before alignment, blocks flushed by an alignment loss and the first block after alignment
+       do not count.
    * - 0x2010
      - ``BLOCK_TYPE``
-     - A control block with an invalid type or control code.
+     - A decoded control block with an invalid type or control code, counted as ``SYNC_HDR`` is.
    * - 0x2014
      - ``SEQUENCE``
      - A frame closed by a control block or a start (sequence error).
