@@ -396,8 +396,8 @@ module af_t2t_top
   // TX framer, commit point and output stage
   af_txblk_t frame_blk[SLOTS];
   logic [TAKE_W-1:0] frame_blk_take;
-  af_txblk_t commit_blk;
-  logic commit_blk_take;
+  af_txblk_t commit_blk[SLOTS];
+  logic [TAKE_W-1:0] commit_blk_take;
   logic fast_start;
   logic frame_open;
 
@@ -434,18 +434,11 @@ module af_t2t_top
       .events          (ev_framer)
   );
 
-  // one block per cycle until the commit point takes two slots
-  logic commit_in_take;
-  logic unused_frame_slot;
-
-  assign frame_blk_take = {1'b0, commit_in_take};
-  assign unused_frame_slot = ^frame_blk[1];
-
   af_tx_commit u_tx_commit (
       .clk           (clk),
       .rst_n         (rst_sync_n),
-      .in_blk        (frame_blk[0]),
-      .in_take       (commit_in_take),
+      .in_blk        (frame_blk),
+      .in_take       (frame_blk_take),
       .out_blk       (commit_blk),
       .out_take      (commit_blk_take),
       .qstate        (qstate),

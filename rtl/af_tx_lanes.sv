@@ -1,9 +1,11 @@
-// TX output stage with the late-bound start block, scrambler and lane registers
+// TX output stage with the late-bound start block, scrambler, lane registers and 40GBASE-R rounds
 //
-// Every cycle we choose the next lane 0 block from registers alone: the start block of a pending
-// fast-path order, else the stream head, else an idle. We scramble it ahead of time, and a request
-// only loads it into tx_block and moves the stream, the scrambler and the commit latch on, so the
-// answer is at the port one cycle after the request. In 40GBASE-R every lane sends idles for now.
+// In 10GBASE-R and 25GBASE-R we choose the next lane 0 block every cycle from registers alone: the
+// start block of a pending fast-path order, else the stream head, else an idle. We scramble it
+// ahead of time, and a request only loads it into tx_block. In 40GBASE-R the stream first goes
+// through a small block FIFO, and every cycle we build the next round of four blocks from the FIFO
+// head, scramble them as one stream and load them on the next request round. Every AM_INTERVAL + 1
+// rounds a marker round goes out instead, with BIP3 gathered from the lane registers.
 module af_tx_lanes
   import af_pkg::*;
 #(
@@ -21,8 +23,8 @@ module af_tx_lanes
     input  fire_t                              fire,
     input  logic                               fast_start,
     input  logic                               frame_open,
-    input  txblk_t                             blk,
-    output logic                               blk_take,
+    input  txblk_t                             blk       [SLOTS],
+    output logic    [ TAKE_W-1:0]              blk_take,
     input  logic    [  LANES-1:0]              tx_ready,
     output logic    [  LANES-1:0][BLOCK_W-1:0] tx_block,
     output logic    [  LANES-1:0]              tx_valid,
@@ -31,8 +33,17 @@ module af_tx_lanes
 );
 
   localparam int unsigned SYNC_W = 2;
+  localparam logic [TAKE_W-1:0] TAKE_ONE = TAKE_W'(1'b1);
+  localparam logic [TAKE_W-1:0] TAKE_TWO = 2'd2;
   localparam int unsigned SCRAMBLER_W = 58;
   localparam int unsigned SCRAMBLER_TAP = 39;
+  localparam int unsigned BIP_W = 8;
+  localparam int unsigned FIFO_DEPTH = 8;
+  localparam int unsigned PTR_W = $clog2(FIFO_DEPTH);
+  localparam int unsigned COUNT_W = $clog2(FIFO_DEPTH + 1);
+  localparam int unsigned WRITES = SLOTS + 1;
+  localparam int unsigned HEADS = LANES + 1;
+  localparam int unsigned INTERVAL_W = 16;
 
   // Self-synchronous scrambler over the serial payload, block bit 2 first. The state holds the
   // last 58 scrambled bits, newest in bit 0.
@@ -48,19 +59,58 @@ module af_tx_lanes
     return {next, out};
   endfunction
 
+  // BIP3 share of one block. Bit i covers block bits 2 + i, 10 + i and so on, and the sync header
+  // bits fold into bits 3 and 4.
+  function automatic logic [BIP_W-1:0] bip_fold(input logic [BLOCK_W-1:0] block);
+    logic [BIP_W-1:0] bip;
+    bip = '0;
+    for (int unsigned index = 0; index < PAYLOAD_W; index++) begin
+      bip[index%BIP_W] = bip[index%BIP_W] ^ block[SYNC_W+index];
+    end
+    bip[3] = bip[3] ^ block[0];
+    bip[4] = bip[4] ^ block[1];
+    return bip;
+  endfunction
+
+  // Marker of one PCS lane: BIP3 at payload byte pos, BIP7 at pos + 4, the marker bytes and their
+  // inverses in the other bytes in order.
+  function automatic logic [BLOCK_W-1:0] marker_block(
+      input logic [23:0] marker, input logic [BIP_W-1:0] bip, input logic [1:0] pos);
+    logic [7:0][7:0] payload;
+    int unsigned next;
+    next = 0;
+    payload = '0;
+    for (int unsigned index = 0; index < 4; index++) begin
+      if (index == 32'(pos)) begin
+        payload[index]   = bip;
+        payload[index+4] = ~bip;
+      end else begin
+        payload[index]   = marker[8*next+:8];
+        payload[index+4] = ~marker[8*next+:8];
+        next++;
+      end
+    end
+    return {payload, SYNC_CTRL};
+  endfunction
+
   logic unused_inputs;
 
-  assign unused_inputs = ^{cfg, fire, blk};
+  assign unused_inputs = ^{cfg, fire, blk[0].qidx, blk[0].fcs_mask, blk[0].commit, blk[0].term,
+                           blk[1].qidx, blk[1].fcs_mask, blk[1].commit, blk[1].term};
 
   // Mode held by the output stage. MODE can be written as soon as ENABLE is low, while a frame is
   // still being built or sent, so we take a new mode only with no frame open in the framer, none
-  // under way here and the stream empty. A frame that starts in the same cycle was started under
-  // the new mode, which is then a single-lane one.
+  // under way here, nothing waiting in the stream or the FIFO and no fast start in this cycle.
   af_mode_e mode_q;
   logic mode_quiet;
   logic in_frame_q;
+  logic fifo_empty;
+  logic fast_pending_q;
+  logic enter_wide;
 
-  assign mode_quiet = !frame_open && !in_frame_q && !blk.valid;
+  assign mode_quiet = !frame_open && !in_frame_q && !blk[0].valid && fifo_empty && !fast_pending_q
+      && !fast_start;
+  assign enter_wide = mode_quiet && (cfg.mode == MODE_40G) && (mode_q != MODE_40G);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -70,14 +120,14 @@ module af_tx_lanes
     end
   end
 
-  // next lane 0 block, from registers and the commit point only
+  // next lane 0 block in the single-lane modes, from registers and the commit point only
   logic single_lane;
   logic request;
-  logic fast_pending_q;
   logic [STAMP_W-1:0] fast_stamp_q;
   logic start_wanted;
   logic head_wanted;
   logic send_start;
+  logic single_take;
   logic [STAMP_W-1:0] start_stamp;
   logic [BLOCK_W-1:0] pick;
   logic [SCRAMBLER_W-1:0] scrambler_q;
@@ -88,14 +138,14 @@ module af_tx_lanes
 
   assign single_lane  = (mode_q != MODE_40G);
   assign start_wanted = fast_start || fast_pending_q;
-  assign head_wanted  = !start_wanted && blk.valid;
+  assign head_wanted  = !start_wanted && blk[0].valid;
   assign start_stamp  = fast_start ? fire.stamp : fast_stamp_q;
 
   always_comb begin
     if (start_wanted) begin
       pick = BLOCK_START;
     end else if (head_wanted) begin
-      pick = blk.block;
+      pick = blk[0].block;
     end else begin
       pick = BLOCK_IDLE;
     end
@@ -103,31 +153,292 @@ module af_tx_lanes
 
   assign {scrambler_next, scrambled} = scramble(scrambler_q, pick[BLOCK_W-1:SYNC_W]);
 
-  assign lat_wanted = start_wanted || (head_wanted && blk.start && blk.order);
-  assign lat_next = stamp + 1'b1 - (start_wanted ? start_stamp : blk.stamp);
+  assign lat_wanted = start_wanted || (head_wanted && blk[0].start && blk[0].order);
+  assign lat_next = stamp + 1'b1 - (start_wanted ? start_stamp : blk[0].stamp);
 
   // request, used only as a load enable
   assign request = single_lane && tx_ready[0];
   assign send_start = request && start_wanted;
-  assign blk_take = request && head_wanted;
+  assign single_take = request && head_wanted;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fast_pending_q <= 1'b0;
-      fast_stamp_q <= '0;
-      scrambler_q <= SCRAMBLER_SEED;
+      fast_stamp_q   <= '0;
     end else begin
       if (send_start) begin
         fast_pending_q <= 1'b0;
-      end else if (fast_start) begin
+      end else if (fast_start && single_lane) begin
         fast_pending_q <= 1'b1;
       end
       if (fast_start) begin
         fast_stamp_q <= fire.stamp;
       end
-      if (request) begin
-        scrambler_q <= scrambler_next;
+    end
+  end
+
+  // 40GBASE-R block FIFO entry
+  typedef struct packed {
+    logic [BLOCK_W-1:0] block;
+    logic order;
+    logic start;
+    logic last;
+    logic [STAMP_W-1:0] stamp;
+  } entry_t;
+
+  // FIFO writes: the taken stream blocks, then a fast-path start block
+  entry_t fifo_mem[FIFO_DEPTH];
+  logic [PTR_W-1:0] wr_ptr_q;
+  logic [PTR_W-1:0] rd_ptr_q;
+  logic [COUNT_W-1:0] count_q;
+  logic [TAKE_W-1:0] wide_take;
+  logic [TAKE_W-1:0] valid_count;
+  logic wide_fast;
+  entry_t [WRITES-1:0] write_entry;
+  logic [COUNT_W-1:0] write_count;
+  logic [COUNT_W-1:0] read_count;
+  logic round;
+
+  assign fifo_empty  = (count_q == '0);
+  assign valid_count = blk[1].valid ? TAKE_TWO : TAKE_W'(blk[0].valid);
+
+  // A stream block is taken only with room for two more and a start block, so the start block of a
+  // fast-path order always finds a free entry.
+  always_comb begin
+    if (single_lane) begin
+      wide_take = '0;
+    end else if (count_q <= COUNT_W'(FIFO_DEPTH - WRITES)) begin
+      wide_take = valid_count;
+    end else if (count_q <= COUNT_W'(FIFO_DEPTH - WRITES + 1)) begin
+      wide_take = TAKE_W'(blk[0].valid);
+    end else begin
+      wide_take = '0;
+    end
+  end
+
+  assign wide_fast = !single_lane && fast_start;
+  assign blk_take  = single_lane ? TAKE_W'(single_take) : wide_take;
+
+  always_comb begin
+    entry_t entry;
+    write_entry = '0;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      entry.block = blk[slot].block;
+      entry.order = blk[slot].order;
+      entry.start = blk[slot].start;
+      entry.last = blk[slot].last;
+      entry.stamp = blk[slot].stamp;
+      write_entry[slot] = entry;
+    end
+    entry.block = BLOCK_START;
+    entry.order = 1'b1;
+    entry.start = 1'b1;
+    entry.last  = 1'b0;
+    entry.stamp = fire.stamp;
+    if (wide_take == TAKE_TWO) begin
+      write_entry[2] = entry;
+    end else if (wide_take == TAKE_ONE) begin
+      write_entry[1] = entry;
+    end else begin
+      write_entry[0] = entry;
+    end
+  end
+
+  assign write_count = COUNT_W'(wide_take) + COUNT_W'(wide_fast);
+
+  always_ff @(posedge clk) begin
+    for (int unsigned index = 0; index < FIFO_DEPTH; index++) begin
+      logic [PTR_W-1:0] offset;
+      offset = PTR_W'(index) - wr_ptr_q;
+      for (int unsigned write = 0; write < WRITES; write++) begin
+        if ((offset == PTR_W'(write)) && (COUNT_W'(write) < write_count)) begin
+          fifo_mem[index] <= write_entry[write];
+        end
       end
+    end
+  end
+
+  // The read count settles late, so the next count is ready for each value of it.
+  logic [HEADS-1:0][COUNT_W-1:0] count_next;
+
+  always_comb begin
+    for (int unsigned used = 0; used < HEADS; used++) begin
+      count_next[used] = count_q + write_count - COUNT_W'(used);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      count_q  <= '0;
+    end else begin
+      wr_ptr_q <= wr_ptr_q + PTR_W'(write_count);
+      rd_ptr_q <= rd_ptr_q + PTR_W'(read_count);
+      count_q  <= count_next[read_count];
+    end
+  end
+
+  // FIFO head, one entry more than a round so a start in the last position can see its next block
+  entry_t [HEADS-1:0] head;
+
+  always_comb begin
+    for (int unsigned index = 0; index < HEADS; index++) begin
+      head[index] = fifo_mem[rd_ptr_q+PTR_W'(index)];
+    end
+  end
+
+  // Next round from the FIFO head, position 0 first. Inside a frame every position takes the next
+  // entry. Between frames a stream idle is sent as it is, and a start block goes out only when the
+  // rest of the round can be filled from its frame. In the last position it still needs its next
+  // block in the FIFO, or two arriving in this cycle, because the round after it must find four
+  // blocks and a fast-path frame reaches us a cycle or two after its start.
+  typedef enum logic [1:0] {
+    SEL_ENTRY,
+    SEL_IDLE,
+    SEL_ERROR
+  } sel_e;
+
+  sel_e [LANES-1:0] sel;
+  logic arriving;
+  logic [LANES-1:0][$clog2(HEADS)-1:0] sel_index;
+  logic round_in_frame;
+  logic round_underrun;
+  logic round_start;
+  logic round_start_in_frame;
+  logic [$clog2(HEADS)-1:0] round_start_index;
+  logic round_lat;
+  logic [COUNT_W-1:0] round_used;
+
+  assign arriving = (wide_take == TAKE_TWO);
+
+  always_comb begin
+    logic [COUNT_W-1:0] used;
+    logic frame;
+    logic [COUNT_W-1:0] need;
+    used = '0;
+    frame = in_frame_q;
+    round_underrun = 1'b0;
+    round_start = 1'b0;
+    round_start_in_frame = 1'b0;
+    round_start_index = '0;
+    round_lat = 1'b0;
+    for (int unsigned pos = 0; pos < LANES; pos++) begin
+      need = COUNT_W'(LANES - 1 - pos);
+      sel[pos] = SEL_IDLE;
+      sel_index[pos] = $clog2(HEADS)'(used);
+      if (frame) begin
+        if (count_q > used) begin
+          sel[pos] = SEL_ENTRY;
+          frame = !head[used].last;
+          round_start_in_frame = round_start_in_frame || head[used].start;
+          used = used + 1'b1;
+        end else begin
+          sel[pos] = SEL_ERROR;
+          round_underrun = 1'b1;
+        end
+      end else if ((count_q > used) && !head[used].start) begin
+        sel[pos] = SEL_ENTRY;
+        used = used + 1'b1;
+      end else if ((count_q > used) && ((pos < LANES - 1) ? (count_q > used + need)
+          : ((count_q > used + 1) || arriving))) begin
+        sel[pos] = SEL_ENTRY;
+        frame = 1'b1;
+        round_start = 1'b1;
+        round_start_index = $clog2(HEADS)'(used);
+        round_lat = head[used].order;
+        used = used + 1'b1;
+      end
+    end
+    round_in_frame = frame;
+    round_used = used;
+  end
+
+  logic [LANES-1:0][BLOCK_W-1:0] round_block;
+  logic [LANES-1:0][PAYLOAD_W-1:0] round_scrambled;
+  logic [SCRAMBLER_W-1:0] round_scrambler_next;
+
+  always_comb begin
+    logic [SCRAMBLER_W-1:0] state;
+    state = scrambler_q;
+    for (int unsigned pos = 0; pos < LANES; pos++) begin
+      case (sel[pos])
+        SEL_ENTRY: round_block[pos] = head[sel_index[pos]].block;
+        SEL_ERROR: round_block[pos] = BLOCK_ERROR;
+        SEL_IDLE:  round_block[pos] = BLOCK_IDLE;
+        default:   round_block[pos] = BLOCK_IDLE;
+      endcase
+      {state, round_scrambled[pos]} = scramble(state, round_block[pos][BLOCK_W-1:SYNC_W]);
+    end
+    round_scrambler_next = state;
+  end
+
+  // Marker rounds. The first round in 40GBASE-R is a marker round, then one every AM_INTERVAL + 1.
+  // The interval compare is registered to keep it off the round path. Rounds are two cycles apart,
+  // so the flag has caught up with the round count by the next round.
+  logic wide_round;
+  logic marker_round;
+  logic marker_first_q;
+  logic marker_due_q;
+  logic [INTERVAL_W-1:0] rounds_q;
+  logic round_out_q;
+  logic marker_out_q;
+  logic [LANES-1:0][BIP_W-1:0] bip_q;
+
+  assign wide_round = !single_lane && tx_ready[0];
+  assign marker_round = marker_first_q || marker_due_q;
+  assign round = wide_round && !marker_round;
+  assign read_count = round ? round_used : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marker_due_q <= 1'b0;
+    end else begin
+      marker_due_q <= (rounds_q >= cfg.am.interval);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marker_first_q <= 1'b0;
+      rounds_q <= '0;
+    end else if (enter_wide) begin
+      marker_first_q <= 1'b1;
+      rounds_q <= '0;
+    end else if (wide_round) begin
+      marker_first_q <= 1'b0;
+      rounds_q <= marker_round ? '0 : rounds_q + 1'b1;
+    end
+  end
+
+  // BIP3 per lane, gathered from the lane registers one cycle after each round. Rounds are two
+  // cycles apart at least, so a marker round always sees the round before it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      round_out_q <= 1'b0;
+      marker_out_q <= 1'b0;
+      bip_q <= '0;
+    end else begin
+      round_out_q  <= wide_round;
+      marker_out_q <= wide_round && marker_round;
+      if (enter_wide) begin
+        bip_q <= '0;
+      end else if (round_out_q) begin
+        for (int unsigned lane = 0; lane < LANES; lane++) begin
+          bip_q[lane] <= (marker_out_q ? '0 : bip_q[lane]) ^ bip_fold(tx_block[lane]);
+        end
+      end
+    end
+  end
+
+  // scrambler state, carried across marker rounds
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrambler_q <= SCRAMBLER_SEED;
+    end else if (request) begin
+      scrambler_q <= scrambler_next;
+    end else if (round) begin
+      scrambler_q <= round_scrambler_next;
     end
   end
 
@@ -139,7 +450,11 @@ module af_tx_lanes
       end
     end else begin
       for (int unsigned lane = 0; lane < LANES; lane++) begin
-        if (tx_ready[lane]) begin
+        if (wide_round && marker_round) begin
+          tx_block[lane] <= marker_block(cfg.am.marker[lane], bip_q[lane], cfg.am.bip_pos[1:0]);
+        end else if (round) begin
+          tx_block[lane] <= {round_scrambled[lane], round_block[lane][SYNC_W-1:0]};
+        end else if (tx_ready[lane]) begin
           tx_block[lane] <= BLOCK_IDLE;
         end
       end
@@ -154,15 +469,29 @@ module af_tx_lanes
     tx_valid <= tx_ready;
   end
 
-  // latency, in the cycle the start block is at tx_block
+  // Latency, in the cycle the start block is at tx_block. Each FIFO head gets its own difference
+  // so the subtraction stays off the round selection.
+  logic lat_load;
+  logic [HEADS-1:0][STAMP_W-1:0] head_latency;
+
+  always_comb begin
+    for (int unsigned index = 0; index < HEADS; index++) begin
+      head_latency[index] = stamp + 1'b1 - head[index].stamp;
+    end
+  end
+
+  assign lat_load = (request && lat_wanted) || (round && round_start && round_lat);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lat_valid  <= 1'b0;
       lat_cycles <= '0;
     end else begin
-      lat_valid <= request && lat_wanted;
+      lat_valid <= lat_load;
       if (request && lat_wanted) begin
         lat_cycles <= lat_next;
+      end else if (round && round_start && round_lat) begin
+        lat_cycles <= head_latency[round_start_index];
       end
     end
   end
@@ -171,44 +500,105 @@ module af_tx_lanes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_frame_q <= 1'b0;
-    end else if (send_start || (blk_take && blk.start)) begin
+    end else if (round) begin
+      in_frame_q <= round_in_frame;
+    end else if (send_start || (single_take && blk[0].start)) begin
       in_frame_q <= 1'b1;
-    end else if (blk_take && blk.last) begin
+    end else if (single_take && blk[0].last) begin
       in_frame_q <= 1'b0;
     end
   end
 
   // checks
+  logic [INTERVAL_W:0] chk_rounds_q;
+  logic chk_marker_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_rounds_q <= '0;
+      chk_marker_seen_q <= 1'b0;
+    end else if (single_lane) begin
+      chk_rounds_q <= '0;
+      chk_marker_seen_q <= 1'b0;
+    end else if (wide_round) begin
+      chk_rounds_q <= marker_round ? '0 : chk_rounds_q + 1'b1;
+      chk_marker_seen_q <= chk_marker_seen_q || marker_round;
+    end
+  end
+
   a_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-    single_lane && tx_ready[0] && in_frame_q |-> blk.valid)
+    single_lane && tx_ready[0] && in_frame_q |-> blk[0].valid)
   else $error("af_tx_lanes: block stream ran dry inside a frame");
+
+  a_no_round_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) round |-> !round_underrun)
+  else $error("af_tx_lanes: block FIFO ran dry inside a frame at a round");
 
   a_start_between_frames :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (send_start || (blk_take && blk.start)) |-> !in_frame_q)
+    (send_start || (single_take && blk[0].start)) |-> !in_frame_q)
   else $error("af_tx_lanes: start block inside a frame");
+
+  a_round_start_between_frames :
+  assert property (@(posedge clk) disable iff (!rst_n) round |-> !round_start_in_frame)
+  else $error("af_tx_lanes: start block inside a frame at a round");
 
   a_idle_between_frames :
   assert property (@(posedge clk) disable iff (!rst_n)
-    blk_take && !in_frame_q && !blk.start |-> (blk.block == BLOCK_IDLE))
+    single_take && !in_frame_q && !blk[0].start |-> (blk[0].block == BLOCK_IDLE))
   else $error("af_tx_lanes: frame block outside a frame");
+
+  a_round_idle_between_frames :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !in_frame_q && (count_q != '0) && !head[0].start |-> (head[0].block == BLOCK_IDLE))
+  else $error("af_tx_lanes: frame block outside a frame at the FIFO head");
 
   a_mode_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) !$stable(mode_q) |-> $past(mode_quiet))
   else $error("af_tx_lanes: mode changed with a frame open or blocks waiting");
-
-  a_frame_single_lane :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    in_frame_q || fast_pending_q || blk.valid |-> single_lane)
-  else $error("af_tx_lanes: frame blocks waiting while the lanes are in 40GBASE-R");
 
   a_fast_once :
   assert property (@(posedge clk) disable iff (!rst_n) fast_start |-> !fast_pending_q)
   else $error("af_tx_lanes: fast start while one is pending");
 
   a_take_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) blk_take |-> blk.valid)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((blk_take == '0) || blk[0].valid) && ((blk_take != TAKE_TWO) || blk[1].valid))
   else $error("af_tx_lanes: block taken without valid");
+
+  a_slot_order :
+  assert property (@(posedge clk) disable iff (!rst_n) blk[1].valid |-> blk[0].valid)
+  else $error("af_tx_lanes: slot 1 valid without slot 0");
+
+  a_fifo_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    count_q + write_count <= COUNT_W'(FIFO_DEPTH) + read_count)
+  else $error("af_tx_lanes: block FIFO overflow");
+
+  a_fifo_single_lane :
+  assert property (@(posedge clk) disable iff (!rst_n) single_lane |-> fifo_empty)
+  else $error("af_tx_lanes: block FIFO holds blocks in a single-lane mode");
+
+  a_round_together :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !single_lane |-> (tx_ready == '0) || (tx_ready == '1))
+  else $error("af_tx_lanes: 40GBASE-R lanes requested apart");
+
+  // 25GBASE-R requests come nearly every cycle, and only the rounds rely on the spacing.
+  a_round_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) wide_round |=> !tx_ready[0])
+  else $error("af_tx_lanes: 40GBASE-R rounds in adjacent cycles");
+
+  a_marker_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wide_round && marker_round && chk_marker_seen_q
+    |-> (chk_rounds_q == {1'b0, cfg.am.interval}))
+  else $error("af_tx_lanes: marker after %0d rounds", chk_rounds_q);
+
+  a_first_marker :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wide_round && !chk_marker_seen_q |-> marker_round)
+  else $error("af_tx_lanes: first round in 40GBASE-R is not a marker round");
 
 endmodule

@@ -21,8 +21,8 @@ module af_kill_formal
     input af_rx_live_t                       live,
     input logic                              order_start,
     input logic                              order_start_fire,
-    input af_txblk_t                         in_blk,
-    input logic                              out_take,
+    input af_txblk_t     [   SLOTS-1:0]      in_blk,
+    input logic          [  TAKE_W-1:0]      out_take,
 
     // seen by a simulation driver
     output logic                             full,
@@ -33,7 +33,7 @@ module af_kill_formal
     output logic      [     QIDX_W-1:0]      fire_idx,
     output logic      [QUEUE_DEPTH-1:0][1:0] qstate,
     output logic                             order_done,
-    output af_txblk_t                        out_blk
+    output af_txblk_t [      SLOTS-1:0]      out_blk
 );
 
   typedef logic [QUEUE_DEPTH-1:0] entry_mask_t;
@@ -44,7 +44,31 @@ module af_kill_formal
   logic [NUM_TMPL-1:0][COUNT_W-1:0] tmpl_in_use;
   af_events_t queue_events;
   af_events_t commit_events;
-  logic in_take;
+  logic [TAKE_W-1:0] in_take;
+
+  // The prover reads the units on their own and sees their unpacked slot ports flattened, slot 0
+  // in the high bits.
+`ifdef FORMAL
+  logic [SLOTS-1:0][$bits(af_txblk_t)-1:0] commit_in;
+  logic [SLOTS-1:0][$bits(af_txblk_t)-1:0] commit_out;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      commit_in[SLOTS-1-slot] = in_blk[slot];
+      out_blk[slot] = commit_out[SLOTS-1-slot];
+    end
+  end
+`else
+  af_txblk_t commit_in [SLOTS];
+  af_txblk_t commit_out[SLOTS];
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      commit_in[slot] = in_blk[slot];
+      out_blk[slot]   = commit_out[slot];
+    end
+  end
+`endif
 
   af_order_queue u_order_queue (
       .clk             (clk),
@@ -74,9 +98,9 @@ module af_kill_formal
   af_tx_commit u_tx_commit (
       .clk           (clk),
       .rst_n         (rst_n),
-      .in_blk        (in_blk),
+      .in_blk        (commit_in),
       .in_take       (in_take),
-      .out_blk       (out_blk),
+      .out_blk       (commit_out),
       .out_take      (out_take),
       .qstate        (qstate),
       .order_done    (order_done),
@@ -85,12 +109,14 @@ module af_kill_formal
   );
 
   logic cancel;
-  logic taken;
-  logic order_taken;
+  logic [SLOTS-1:0] taken;
+  logic [SLOTS-1:0] order_taken;
 
   assign cancel = queue_events[CNT_CANCEL];
-  assign taken = in_blk.valid && out_take;
-  assign order_taken = taken && in_blk.order;
+  assign taken[0] = in_blk[0].valid && (out_take != '0);
+  assign taken[1] = in_blk[1].valid && (out_take == TAKE_W'(2'd2));
+  assign order_taken[0] = taken[0] && in_blk[0].order;
+  assign order_taken[1] = taken[1] && in_blk[1].order;
 
   // reset in the first cycle
   logic first = 1'b1;
@@ -224,16 +250,37 @@ module af_kill_formal
     end
   end
 
-  // Orders the framer has started and not finished, and the one whose blocks are passing now.
+  // Orders the framer has started and not finished, and the one whose blocks are passing now, as
+  // seen before each slot of the cycle.
   entry_mask_t sent_open_q;
   logic current_q;
   logic [QIDX_W-1:0] current_idx_q;
   logic commit_pass_q;
   entry_mask_t sent_done_mask;
+  logic [SLOTS:0] current;
+  logic [SLOTS:0][QIDX_W-1:0] current_idx;
+  logic [SLOTS:0] commit_pass;
 
   always_comb begin
     sent_done_mask = '0;
-    sent_done_mask[in_blk.qidx] = order_taken && in_blk.last;
+    current[0] = current_q;
+    current_idx[0] = current_idx_q;
+    commit_pass[0] = commit_pass_q;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      current[slot+1] = current[slot];
+      current_idx[slot+1] = current_idx[slot];
+      commit_pass[slot+1] = commit_pass[slot];
+      if (order_taken[slot]) begin
+        sent_done_mask[in_blk[slot].qidx] = sent_done_mask[in_blk[slot].qidx] || in_blk[slot].last;
+        current[slot+1] = !in_blk[slot].last;
+        current_idx[slot+1] = in_blk[slot].qidx;
+        if (in_blk[slot].last) begin
+          commit_pass[slot+1] = 1'b0;
+        end else if (in_blk[slot].commit) begin
+          commit_pass[slot+1] = entry_pass_now[in_blk[slot].qidx];
+        end
+      end
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -244,15 +291,9 @@ module af_kill_formal
       commit_pass_q <= 1'b0;
     end else begin
       sent_open_q <= (sent_open_q & ~sent_done_mask) | start_mask;
-      if (order_taken) begin
-        current_q <= !in_blk.last;
-        current_idx_q <= in_blk.qidx;
-        if (in_blk.last) begin
-          commit_pass_q <= 1'b0;
-        end else if (in_blk.commit) begin
-          commit_pass_q <= entry_pass_now[in_blk.qidx];
-        end
-      end
+      current_q <= current[SLOTS];
+      current_idx_q <= current_idx[SLOTS];
+      commit_pass_q <= commit_pass[SLOTS];
     end
   end
 
@@ -282,10 +323,33 @@ module af_kill_formal
   assume property (@(posedge clk) !rst_n || !fire.valid || !full_q);
 
   // TX framer guarantees
-  logic term_type;
+  logic [SLOTS-1:0] term_type;
+  logic take_ok;
+  logic block_open;
+  logic block_current;
+  logic term_ok;
+  logic one_end;
 
-  assign term_type = (in_blk.block[1:0] == SYNC_CTRL)
-      && (in_blk.block[9:2] inside {BT_T0, BT_T1, BT_T2, BT_T3, BT_T4, BT_T5, BT_T6, BT_T7});
+  always_comb begin
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      term_type[slot] = (in_blk[slot].block[1:0] == SYNC_CTRL) && (in_blk[slot].block[9:2] inside {
+          BT_T0, BT_T1, BT_T2, BT_T3, BT_T4, BT_T5, BT_T6, BT_T7});
+    end
+  end
+
+  // the taker takes only valid blocks, slot 0 first, and slot 1 is valid only with slot 0
+  assign take_ok = (out_take <= TAKE_W'(2'd2)) && (!in_blk[1].valid || in_blk[0].valid)
+      && ((out_take == '0) || in_blk[0].valid) && ((out_take != TAKE_W'(2'd2)) || in_blk[1].valid);
+
+  // Slot 1 cannot belong to an order whose last block is in slot 0 of the same cycle.
+  assign block_open = (!order_taken[0] || sent_open_q[in_blk[0].qidx])
+      && (!order_taken[1] || (sent_open_q[in_blk[1].qidx]
+      && !(order_taken[0] && in_blk[0].last && (in_blk[0].qidx == in_blk[1].qidx))));
+  assign block_current = (!order_taken[0] || !current[0] || (in_blk[0].qidx == current_idx[0]))
+      && (!order_taken[1] || !current[1] || (in_blk[1].qidx == current_idx[1]));
+  assign term_ok = (!(order_taken[0] && in_blk[0].term) || term_type[0])
+      && (!(order_taken[1] && in_blk[1].term) || term_type[1]);
+  assign one_end = !(order_taken[0] && in_blk[0].last && order_taken[1] && in_blk[1].last);
 
   m_start :
   assume property (@(posedge clk)
@@ -295,29 +359,44 @@ module af_kill_formal
   assume property (@(posedge clk)
       !rst_n || !order_start_fire || (fire.valid && fire.start_ok && cfg.enable && !head_valid));
 
+  m_take :
+  assume property (@(posedge clk) !rst_n || take_ok);
+
   m_block_open :
-  assume property (@(posedge clk) !rst_n || !order_taken || sent_open_q[in_blk.qidx]);
+  assume property (@(posedge clk) !rst_n || block_open);
 
   m_block_current :
-  assume property (@(posedge clk)
-      !rst_n || !order_taken || !current_q || (in_blk.qidx == current_idx_q));
+  assume property (@(posedge clk) !rst_n || block_current);
 
   m_term_type :
-  assume property (@(posedge clk) !rst_n || !(order_taken && in_blk.term) || term_type);
+  assume property (@(posedge clk) !rst_n || term_ok);
 
-  // commit rule
-  logic good_term;
-  logic good_fcs;
-  logic pass_known;
-  logic pass_sent;
+  m_one_end :
+  assume property (@(posedge clk) !rst_n || one_end);
 
-  assign pass_known = in_blk.commit ? entry_pass_now[in_blk.qidx] : commit_pass_q;
-  assign good_term  = order_taken && in_blk.term && (out_blk.block == in_blk.block);
-  assign good_fcs   = order_taken && (in_blk.fcs_mask != '0) && (out_blk.block == in_blk.block);
-  assign pass_sent  = !taken || (in_blk.order && !pass_known) || (out_blk == in_blk);
+  // commit rule, per slot
+  logic [SLOTS-1:0] good_term;
+  logic [SLOTS-1:0] good_fcs;
+  logic [SLOTS-1:0] pass_known;
+  logic [SLOTS-1:0] pass_sent;
+  logic [SLOTS-1:0] good_term_ok;
+  logic [SLOTS-1:0] good_fcs_ok;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      pass_known[slot] = in_blk[slot].commit ? entry_pass_now[in_blk[slot].qidx] : commit_pass[slot];
+      good_term[slot] = order_taken[slot] && in_blk[slot].term
+          && (out_blk[slot].block == in_blk[slot].block);
+      good_fcs[slot] = order_taken[slot] && (in_blk[slot].fcs_mask != '0)
+          && (out_blk[slot].block == in_blk[slot].block);
+      pass_sent[slot] = !taken[slot] || (in_blk[slot].order && !pass_known[slot])
+          || (out_blk[slot] == in_blk[slot]);
+      good_term_ok[slot] = !good_term[slot] || pass_known[slot];
+      good_fcs_ok[slot] = !good_fcs[slot] || pass_known[slot];
+    end
+  end
 
   // origin and queue order
-  logic block_origin_ok;
   logic start_held;
   logic start_ok;
   logic fire_ok;
@@ -332,8 +411,16 @@ module af_kill_formal
     end
   end
 
-  assign block_origin_ok = entry_live_q[in_blk.qidx] && entry_started_q[in_blk.qidx]
-      && (af_vstate_e'(qstate[in_blk.qidx]) != VS_FREE);
+  logic [SLOTS-1:0] block_origin_ok;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      block_origin_ok[slot] = !order_taken[slot] || (entry_live_q[in_blk[slot].qidx]
+          && entry_started_q[in_blk[slot].qidx]
+          && (af_vstate_e'(qstate[in_blk[slot].qidx]) != VS_FREE));
+    end
+  end
+
   assign start_held = entry_live_q[head_idx] && !entry_started_q[head_idx];
   assign start_ok = !cancel && !entry_cancelled_q[head_idx] && !entry_failed_now[head_idx];
   assign fire_ok = !entry_live_q[fire_idx];
@@ -350,18 +437,18 @@ module af_kill_formal
 
   if (CHECK_COMMIT) begin : g_commit
     p_good_term :
-    assert property (@(posedge clk) !rst_n || !good_term || pass_known);
+    assert property (@(posedge clk) !rst_n || (good_term_ok == '1));
 
     p_good_fcs :
-    assert property (@(posedge clk) !rst_n || !good_fcs || pass_known);
+    assert property (@(posedge clk) !rst_n || (good_fcs_ok == '1));
 
 `ifndef FORMAL
     s_good_term :
-    assert property (@(posedge clk) disable iff (!rst_n) good_term |-> pass_known)
+    assert property (@(posedge clk) disable iff (!rst_n) good_term != '0 |-> (good_term & ~pass_known) == '0)
     else $error("af_kill_formal: order terminated good without a pass for its frame");
 
     s_good_fcs :
-    assert property (@(posedge clk) disable iff (!rst_n) good_fcs |-> pass_known)
+    assert property (@(posedge clk) disable iff (!rst_n) good_fcs != '0 |-> (good_fcs & ~pass_known) == '0)
     else $error("af_kill_formal: order FCS sent uninverted without a pass for its frame");
 `endif
   end
@@ -403,19 +490,22 @@ module af_kill_formal
     assume property (@(posedge clk) !rst_n || broadcast_state);
 
     p_pass_sent :
-    assert property (@(posedge clk) !rst_n || pass_sent);
+    assert property (@(posedge clk) !rst_n || (pass_sent == '1));
 
 `ifndef FORMAL
-    s_pass_sent :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        taken && (!in_blk.order || pass_known) |-> (out_blk == in_blk))
-    else $error("af_kill_formal: block changed although its order had passed");
+    for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+      s_pass_sent :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          taken[slot] && (!in_blk[slot].order || pass_known[slot])
+          |-> (out_blk[slot] == in_blk[slot]))
+      else $error("af_kill_formal: block changed in slot %0d although its order had passed", slot);
+    end
 `endif
   end
 
   if (CHECK_ORIGIN) begin : g_origin
     p_block_origin :
-    assert property (@(posedge clk) !rst_n || !order_taken || block_origin_ok);
+    assert property (@(posedge clk) !rst_n || (block_origin_ok == '1));
 
     p_start_held :
     assert property (@(posedge clk) !rst_n || !order_start || start_held);
@@ -425,8 +515,8 @@ module af_kill_formal
 
 `ifndef FORMAL
     s_block_origin :
-    assert property (@(posedge clk) disable iff (!rst_n) order_taken |-> block_origin_ok)
-    else $error("af_kill_formal: order block for entry %0d, not held and started", in_blk.qidx);
+    assert property (@(posedge clk) disable iff (!rst_n) order_taken != '0 |-> block_origin_ok == '1)
+    else $error("af_kill_formal: order block for an entry not held and started");
 
     s_start_held :
     assert property (@(posedge clk) disable iff (!rst_n) order_start |-> start_held)
@@ -466,12 +556,18 @@ module af_kill_formal
   if (COVER) begin : g_cover
     logic killed_term;
     logic realloc_hit;
+    logic split_commit;
 
-    assign killed_term = order_taken && in_blk.term && (out_blk.block == BLOCK_ERROR);
+    assign killed_term = order_taken[1] && in_blk[1].term && (out_blk[1].block == BLOCK_ERROR);
+    assign split_commit = order_taken[0] && in_blk[0].commit && !in_blk[0].term && order_taken[1]
+        && in_blk[1].term && (out_blk[1].block == in_blk[1].block);
     assign realloc_hit = (entry_live_q & entry_cut_now & ~entry_failed_q) != '0;
 
     c_good_term :
-    cover property (@(posedge clk) rst_n && good_term);
+    cover property (@(posedge clk) rst_n && good_term[0]);
+
+    c_split_commit :
+    cover property (@(posedge clk) rst_n && split_commit);
 
     c_killed_term :
     cover property (@(posedge clk) rst_n && killed_term);

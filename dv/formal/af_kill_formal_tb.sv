@@ -23,8 +23,8 @@ module af_kill_formal_tb;
   af_rx_live_t live;
   logic order_start;
   logic order_start_fire;
-  af_txblk_t in_blk;
-  logic out_take;
+  af_txblk_t [SLOTS-1:0] in_blk;
+  logic [TAKE_W-1:0] out_take;
   logic full;
   logic [COUNT_W-1:0] count;
   logic head_valid;
@@ -33,7 +33,7 @@ module af_kill_formal_tb;
   logic [QIDX_W-1:0] fire_idx;
   logic [QUEUE_DEPTH-1:0][1:0] qstate;
   logic order_done;
-  af_txblk_t out_blk;
+  af_txblk_t [SLOTS-1:0] out_blk;
 
   af_kill_formal u_harness (
       .clk             (clk),
@@ -195,14 +195,18 @@ module af_kill_formal_tb;
   af_txblk_t gen_blk;
   logic gen_push;
   logic framer_idle;
-  logic taken;
+  logic [SLOTS-1:0] taken;
+  logic [TAKE_W-1:0] take_roll_q;
+  af_txblk_t [SLOTS-1:0] head_q;
+  int unsigned stream_size_q;
 
   assign framer_idle = (gen_q == GEN_IDLE) && (open_orders_q < 2);
   assign order_start = head_valid && head_start_ok && framer_idle && start_roll_q;
   assign order_start_fire = !order_start && fire.valid && fire.start_ok && cfg.enable
       && !head_valid && framer_idle && fast_roll_q;
 
-  assign taken = in_blk.valid && out_take;
+  assign taken[0] = in_blk[0].valid && (out_take != '0);
+  assign taken[1] = in_blk[1].valid && (out_take == TAKE_W'(2'd2));
 
   function automatic af_txblk_t order_blk(input logic [QIDX_W-1:0] qidx);
     af_txblk_t blk;
@@ -258,15 +262,19 @@ module af_kill_formal_tb;
       open_orders_q <= 0;
       start_roll_q <= 1'b0;
       fast_roll_q <= 1'b0;
-      out_take <= 1'b0;
+      take_roll_q <= '0;
       stream_q.delete();
+      head_q <= '0;
+      stream_size_q <= 0;
     end else begin
       start_roll_q <= ($urandom_range(3) == 0);
-      fast_roll_q <= ($urandom_range(3) != 0);
-      out_take <= ($urandom_range(3) != 0);
+      fast_roll_q  <= ($urandom_range(3) != 0);
+      take_roll_q  <= TAKE_W'($urandom_range(2));
 
-      if (taken) begin
-        void'(stream_q.pop_front());
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        if (taken[slot]) begin
+          void'(stream_q.pop_front());
+        end
       end
       if (gen_push && (gen_q != GEN_IDLE || !(order_start || order_start_fire))) begin
         stream_q.push_back(gen_blk);
@@ -292,13 +300,26 @@ module af_kill_formal_tb;
         gen_left_q <= $urandom_range(8);
         gen_split_q <= ($urandom_range(1) == 0);
       end
+      // the queue as it stands after this cycle's pops and pushes
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        head_q[slot] <= (stream_q.size() > slot) ? stream_q[slot] : af_txblk_t'('0);
+      end
+      stream_size_q <= stream_q.size();
+
       open_orders_q <= open_orders_q + 32'(order_start || order_start_fire)
-          - 32'(taken && in_blk.order && in_blk.last);
+          - 32'(taken[0] && in_blk[0].order && in_blk[0].last)
+          - 32'(taken[1] && in_blk[1].order && in_blk[1].last);
     end
   end
 
+  // two stream heads, and a take of up to two valid blocks
   always_comb begin
-    in_blk = (stream_q.size() != 0) ? stream_q[0] : af_txblk_t'('0);
+    in_blk = head_q;
+    if ((stream_size_q < 2) && (32'(take_roll_q) > stream_size_q)) begin
+      out_take = TAKE_W'(stream_size_q);
+    end else begin
+      out_take = take_roll_q;
+    end
   end
 
   // outcome counts
@@ -306,15 +327,25 @@ module af_kill_formal_tb;
   int unsigned killed_terms = 0;
   int unsigned cancels = 0;
   int unsigned fast_starts = 0;
+  int unsigned slot1_terms = 0;
+  int unsigned split_commits = 0;
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      if (taken && in_blk.order && in_blk.term) begin
-        if (out_blk.block == BLOCK_ERROR) begin
-          killed_terms <= killed_terms + 1;
-        end else begin
-          good_terms <= good_terms + 1;
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        if (taken[slot] && in_blk[slot].order && in_blk[slot].term) begin
+          if (out_blk[slot].block == BLOCK_ERROR) begin
+            killed_terms <= killed_terms + 1;
+          end else begin
+            good_terms <= good_terms + 1;
+          end
         end
+      end
+      if (taken[1] && in_blk[1].order && in_blk[1].term) begin
+        slot1_terms <= slot1_terms + 1;
+      end
+      if (taken[1] && in_blk[0].commit && !in_blk[0].term && in_blk[1].term) begin
+        split_commits <= split_commits + 1;
       end
       if (u_harness.cancel) begin
         cancels <= cancels + 1;
@@ -349,7 +380,10 @@ module af_kill_formal_tb;
     end
     $display("af_kill_formal_tb: good %0d, killed %0d, cancelled %0d, fast starts %0d", good_terms,
              killed_terms, cancels, fast_starts);
-    if ((good_terms == 0) || (killed_terms == 0) || (cancels == 0) || (fast_starts == 0)) begin
+    $display("af_kill_formal_tb: terminates in slot 1 %0d, commit and terminate split %0d",
+             slot1_terms, split_commits);
+    if ((good_terms == 0) || (killed_terms == 0) || (cancels == 0) || (fast_starts == 0)
+        || (slot1_terms == 0) || (split_commits == 0)) begin
       $fatal(1, "af_kill_formal_tb: FAIL, a case was never reached");
     end
     $display("af_kill_formal_tb: PASS");

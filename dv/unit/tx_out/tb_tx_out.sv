@@ -1,0 +1,834 @@
+// TX commit point and output stage testbench: a framer model and a verdict model in front, and the
+// lanes descrambled and checked behind
+module tb_tx_out;
+  import af_pkg::*;
+
+  localparam int unsigned SYNC_W = 2;
+  localparam int unsigned MAX_PENDING_CYCLES = 4000;
+
+  typedef enum int {
+    V_PASS,
+    V_PENDING,
+    V_FAIL,
+    V_PASS_AT_COMMIT,
+    V_PASS_LATE,
+    V_KINDS
+  } verdict_e;
+
+  typedef enum int {
+    F_FAST,
+    F_QUEUED,
+    F_HOST
+  } frame_kind_e;
+
+  typedef enum int {
+    SPACE_TWO,
+    SPACE_THREE,
+    SPACE_RANDOM
+  } spacing_e;
+
+  // block expected at the output, idles left out
+  typedef struct {
+    logic [BLOCK_W-1:0] block;
+    bit start;
+    bit last;
+    bit order;
+    logic [STAMP_W-1:0] stamp;
+  } expect_t;
+
+  logic clk;
+  logic rst_n;
+  int unsigned cycle;
+  logic [STAMP_W-1:0] stamp;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  assign stamp = STAMP_W'(cycle);
+
+  // units under test
+  af_dp_cfg_t cfg;
+  af_fire_t fire;
+  logic fast_start;
+  logic frame_open;
+  af_txblk_t src_blk[SLOTS];
+  logic [TAKE_W-1:0] src_take;
+  af_txblk_t commit_blk[SLOTS];
+  logic [TAKE_W-1:0] commit_take;
+  logic [QUEUE_DEPTH-1:0][1:0] qstate;
+  logic order_done;
+  logic [QIDX_W-1:0] order_done_idx;
+  af_events_t events;
+  logic [LANES-1:0] tx_ready;
+  logic [LANES-1:0][BLOCK_W-1:0] tx_block;
+  logic [LANES-1:0] tx_valid;
+  logic lat_valid;
+  logic [STAMP_W-1:0] lat_cycles;
+
+  af_tx_commit u_tx_commit (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_blk        (src_blk),
+      .in_take       (src_take),
+      .out_blk       (commit_blk),
+      .out_take      (commit_take),
+      .qstate        (qstate),
+      .order_done    (order_done),
+      .order_done_idx(order_done_idx),
+      .events        (events)
+  );
+
+  af_tx_lanes u_tx_lanes (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg       (cfg),
+      .stamp     (stamp),
+      .fire      (fire),
+      .fast_start(fast_start),
+      .frame_open(frame_open),
+      .blk       (commit_blk),
+      .blk_take  (commit_take),
+      .tx_ready  (tx_ready),
+      .tx_block  (tx_block),
+      .tx_valid  (tx_valid),
+      .lat_valid (lat_valid),
+      .lat_cycles(lat_cycles)
+  );
+
+  int errors = 0;
+
+  function automatic void fail(input string message);
+    errors++;
+    $error("tb_tx_out: cycle %0d: %s", cycle, message);
+    if (errors > 20) begin
+      $fatal(1, "tb_tx_out: FAIL, too many errors");
+    end
+  endfunction
+
+  // block helpers
+  function automatic logic [BLOCK_W-1:0] data_block(input logic [7:0][7:0] bytes);
+    return {bytes, SYNC_DATA};
+  endfunction
+
+  function automatic logic [7:0] term_type(input int unsigned count);
+    logic [7:0] types[8] = '{BT_T0, BT_T1, BT_T2, BT_T3, BT_T4, BT_T5, BT_T6, BT_T7};
+    return types[count];
+  endfunction
+
+  function automatic logic [BLOCK_W-1:0] flip_bytes(input logic [BLOCK_W-1:0] block,
+                                                    input logic [7:0] mask);
+    logic [BLOCK_W-1:0] result;
+    result = block;
+    for (int unsigned index = 0; index < 8; index++) begin
+      if (mask[index]) begin
+        result[SYNC_W+8*index+:8] = ~block[SYNC_W+8*index+:8];
+      end
+    end
+    return result;
+  endfunction
+
+  // Clause 82 BIP3 of one block, written per BIP bit: bit i gathers block bits 2 + i + 8n, and
+  // bits 3 and 4 also take the two sync header bits.
+  function automatic logic [7:0] clause82_bip(input logic [BLOCK_W-1:0] block);
+    logic [7:0] bip;
+    for (int unsigned bit_index = 0; bit_index < 8; bit_index++) begin
+      bip[bit_index] = 1'b0;
+      for (int unsigned position = 2 + bit_index; position < BLOCK_W; position += 8) begin
+        bip[bit_index] ^= block[position];
+      end
+    end
+    bip[3] ^= block[0];
+    bip[4] ^= block[1];
+    return bip;
+  endfunction
+
+  function automatic logic [BLOCK_W-1:0] expected_marker(input int unsigned lane,
+                                                         input logic [7:0] bip);
+    logic [7:0] bytes[8];
+    logic [7:0] marker[3];
+    logic [BLOCK_W-1:0] block;
+    int unsigned pos;
+    int unsigned next;
+    pos = cfg.am.bip_pos[1:0];
+    for (int unsigned index = 0; index < 3; index++) begin
+      marker[index] = cfg.am.marker[lane][8*index+:8];
+    end
+    next = 0;
+    for (int unsigned index = 0; index < 4; index++) begin
+      if (index == pos) begin
+        bytes[index]   = bip;
+        bytes[index+4] = ~bip;
+      end else begin
+        bytes[index]   = marker[next];
+        bytes[index+4] = ~marker[next];
+        next++;
+      end
+    end
+    block[1:0] = SYNC_CTRL;
+    for (int unsigned index = 0; index < 8; index++) begin
+      block[SYNC_W+8*index+:8] = bytes[index];
+    end
+    return block;
+  endfunction
+
+  // descrambler, state of the last 58 received bits with the newest in bit 0
+  logic [57:0] descrambler;
+
+  function automatic logic [BLOCK_W-1:0] descramble(input logic [BLOCK_W-1:0] block);
+    logic [BLOCK_W-1:0] plain;
+    plain[1:0] = block[1:0];
+    for (int unsigned index = 0; index < PAYLOAD_W; index++) begin
+      logic received;
+      received = block[SYNC_W+index];
+      plain[SYNC_W+index] = received ^ descrambler[38] ^ descrambler[57];
+      descrambler = {descrambler[56:0], received};
+    end
+    return plain;
+  endfunction
+
+  // settings
+  string test_name;
+  int unsigned frames_wanted;
+  bit directed;
+  spacing_e spacing;
+  int unsigned directed_index;
+
+  // framer model: the stream of blocks the framer would deliver, two slots at most per cycle
+  af_txblk_t stream_q[$];
+  af_txblk_t head_q[SLOTS];
+  af_txblk_t fast_frame_q[$];
+  int unsigned fast_delay_q;
+  bit fast_waiting_q;
+  bit fast_start_q;
+  bit generate_on;
+  bit one_slot_q;
+  int unsigned gap_q;
+  int unsigned frames_started;
+  int unsigned next_qidx;
+  int unsigned stream_frame_blocks;
+  frame_kind_e next_kind = F_FAST;
+
+  // verdict model per queue entry
+  verdict_e entry_verdict[QUEUE_DEPTH];
+  af_vstate_e entry_state_q[QUEUE_DEPTH];
+  logic [QUEUE_DEPTH-1:0] commit_hit;
+  logic [SLOTS-1:0] slot_taken;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      src_blk[slot] = head_q[slot];
+    end
+    slot_taken[0] = src_blk[0].valid && (src_take != '0);
+    slot_taken[1] = src_blk[1].valid && (src_take == 2'd2);
+    commit_hit = '0;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      if (slot_taken[slot] && src_blk[slot].order && src_blk[slot].commit) begin
+        commit_hit[src_blk[slot].qidx] = 1'b1;
+      end
+    end
+    // a pass broadcast in the very cycle the commit block is taken
+    for (int unsigned entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      if (commit_hit[entry] && (entry_verdict[entry] == V_PASS_AT_COMMIT)) begin
+        qstate[entry] = 2'(VS_PASS);
+      end else begin
+        qstate[entry] = 2'(entry_state_q[entry]);
+      end
+    end
+    fast_start = fast_start_q;
+    frame_open = fast_start_q || fast_waiting_q || (stream_frame_blocks != 0);
+  end
+
+  // one frame's stream blocks, L bytes before the FCS
+  function automatic void build_frame(
+      input frame_kind_e kind, input int unsigned length, input int unsigned qidx,
+      input logic [STAMP_W-1:0] start_stamp, ref af_txblk_t blocks[$]);
+    af_txblk_t blk;
+    int unsigned total;
+    int unsigned data_blocks;
+    int unsigned tail;
+    bit order;
+    logic [7:0][7:0] bytes;
+    order = (kind != F_HOST);
+    total = length + 4;
+    data_blocks = total / 8;
+    tail = total % 8;
+    blocks.delete();
+    blk = '0;
+    blk.valid = 1'b1;
+    blk.order = order;
+    blk.qidx = QIDX_W'(qidx);
+    blk.stamp = start_stamp;
+    if (kind != F_FAST) begin
+      blk.block = BLOCK_START;
+      blk.start = 1'b1;
+      blocks.push_back(blk);
+      blk.start = 1'b0;
+    end
+    for (int unsigned index = 0; index < data_blocks; index++) begin
+      blk.fcs_mask = '0;
+      blk.commit   = 1'b0;
+      for (int unsigned lane = 0; lane < 8; lane++) begin
+        bytes[lane] = 8'($urandom);
+        if (order && (8 * index + lane >= length)) begin
+          blk.fcs_mask[lane] = 1'b1;
+        end
+      end
+      blk.commit = order && (length >= 8 * index) && (length < 8 * index + 8);
+      blk.block  = data_block(bytes);
+      blocks.push_back(blk);
+    end
+    bytes = '0;
+    bytes[0] = term_type(tail);
+    blk.fcs_mask = '0;
+    for (int unsigned lane = 0; lane < tail; lane++) begin
+      bytes[lane+1] = 8'($urandom);
+      if (order && (8 * data_blocks + lane >= length)) begin
+        blk.fcs_mask[lane+1] = 1'b1;
+      end
+    end
+    blk.commit = order && (length >= 8 * data_blocks);
+    blk.block  = {bytes, SYNC_CTRL};
+    blk.term   = 1'b1;
+    blk.last   = 1'b1;
+    blocks.push_back(blk);
+    blk = '0;
+    blk.valid = 1'b1;
+    blk.block = BLOCK_IDLE;
+    repeat ((tail <= 4) ? 1 : 2) blocks.push_back(blk);
+  endfunction
+
+  // commit point reference and the expected output stream
+  expect_t expect_q[$];
+  bit commit_decided;
+  bit commit_kill;
+  bit expect_kill_q;
+  bit expect_good_q;
+  int unsigned fcs_rest_slot;
+  int unsigned commit_cycle;
+
+  // coverage
+  int unsigned cov_commit[SLOTS][V_KINDS];
+  int unsigned cov_term_slot[SLOTS];
+  int unsigned cov_fcs_whole;
+  int unsigned cov_fcs_slots;
+  int unsigned cov_fcs_cycles;
+  int unsigned cov_commit_term;
+  int unsigned cov_start_pos[LANES];
+  int unsigned cov_markers;
+  int unsigned cov_kills;
+  int unsigned cov_goods;
+  int unsigned cov_fast;
+  int unsigned cov_wide_frames;
+  int unsigned cov_spacing[4];
+
+  bit pending_fcs_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_q.delete();
+      fast_frame_q.delete();
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        head_q[slot] <= '0;
+      end
+      fast_delay_q <= 0;
+      fast_waiting_q <= 1'b0;
+      fast_start_q <= 1'b0;
+      one_slot_q <= 1'b0;
+      gap_q <= 0;
+      fire <= '0;
+      stream_frame_blocks <= 0;
+      for (int unsigned entry = 0; entry < QUEUE_DEPTH; entry++) begin
+        entry_state_q[entry] <= VS_FREE;
+      end
+      commit_decided = 1'b0;
+      commit_kill = 1'b0;
+      expect_kill_q <= 1'b0;
+      expect_good_q <= 1'b0;
+      pending_fcs_q <= 1'b0;
+      expect_q.delete();
+    end else begin
+      int unsigned frame_blocks;
+      bit kill_now;
+      bit good_now;
+      frame_blocks = stream_frame_blocks;
+      kill_now = 1'b0;
+      good_now = 1'b0;
+
+      // counter events of the order that ended in the previous cycle
+      if ((events[CNT_KILL] != expect_kill_q) || (events[CNT_ORDER_GOOD] != expect_good_q)) begin
+        fail($sformatf(
+             "KILL/ORDER_GOOD events %0b%0b, expected %0b%0b",
+             events[CNT_KILL],
+             events[CNT_ORDER_GOOD],
+             expect_kill_q,
+             expect_good_q
+             ));
+      end
+
+      // commit point, slot 0 first
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        if (slot_taken[slot]) begin
+          af_txblk_t blk;
+          logic [BLOCK_W-1:0] want;
+          blk  = src_blk[slot];
+          want = blk.block;
+          if (blk.order) begin
+            if (blk.commit) begin
+              commit_decided = 1'b1;
+              commit_kill = (af_vstate_e'(qstate[blk.qidx]) != VS_PASS);
+              cov_commit[slot][entry_verdict[blk.qidx]]++;
+              if (blk.term) begin
+                cov_commit_term++;
+              end
+              if (blk.fcs_mask == '0) begin
+                fail("commit block without FCS bytes");
+              end
+              if (($countones(blk.fcs_mask) == 4) || blk.term) begin
+                cov_fcs_whole++;
+              end else begin
+                pending_fcs_q <= 1'b1;
+                fcs_rest_slot = slot;
+                commit_cycle  = cycle;
+              end
+            end else if (blk.fcs_mask != '0) begin
+              if (!commit_decided) begin
+                fail("FCS bytes before the commit block");
+              end
+              if (commit_cycle == cycle) begin
+                cov_fcs_slots++;
+              end else begin
+                cov_fcs_cycles++;
+              end
+              pending_fcs_q <= 1'b0;
+            end
+            if (commit_decided && commit_kill) begin
+              want = flip_bytes(want, blk.fcs_mask);
+              if (blk.term) begin
+                want = BLOCK_ERROR;
+              end
+            end
+            if (blk.term) begin
+              cov_term_slot[slot]++;
+            end
+            if (blk.last) begin
+              if (!order_done || (order_done_idx != blk.qidx)) begin
+                fail($sformatf("order_done missing for entry %0d", blk.qidx));
+              end
+              kill_now = commit_decided && commit_kill;
+              good_now = !kill_now;
+              if (kill_now) begin
+                cov_kills++;
+              end else begin
+                cov_goods++;
+              end
+              commit_decided = 1'b0;
+            end
+          end
+          if (commit_blk[slot].block !== want) begin
+            fail($sformatf(
+                 "commit slot %0d: block %h, expected %h", slot, commit_blk[slot].block, want));
+          end
+          if (blk.start || (blk.block != BLOCK_IDLE) || blk.order) begin
+            expect_q.push_back('{want, blk.start, blk.last, blk.order, blk.stamp});
+          end
+          if (blk.block != BLOCK_IDLE) begin
+            frame_blocks--;
+          end
+          void'(stream_q.pop_front());
+        end
+      end
+      if (order_done && !(slot_taken[0] && src_blk[0].last && src_blk[0].order)
+          && !(slot_taken[1] && src_blk[1].last && src_blk[1].order)) begin
+        fail("order_done without an order end");
+      end
+      expect_kill_q <= kill_now;
+      expect_good_q <= good_now;
+
+      // verdict model
+      for (int unsigned entry = 0; entry < QUEUE_DEPTH; entry++) begin
+        if (commit_hit[entry] && (entry_verdict[entry] inside {V_PASS_AT_COMMIT, V_PASS_LATE}))
+        begin
+          entry_state_q[entry] <= VS_PASS;
+        end
+      end
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        if (slot_taken[slot] && src_blk[slot].order && src_blk[slot].last) begin
+          entry_state_q[src_blk[slot].qidx] <= VS_FREE;
+        end
+      end
+
+      // fast-path start block, behind every block taken before it
+      if (fast_start_q) begin
+        expect_q.push_back('{BLOCK_START, 1'b1, 1'b0, 1'b1, fire.stamp});
+        cov_fast++;
+      end
+
+      // a fast-path frame reaches the stream a few cycles after its start
+      fast_start_q <= 1'b0;
+      fire <= '0;
+      if (fast_waiting_q) begin
+        if (fast_delay_q == 0) begin
+          while (fast_frame_q.size() != 0) begin
+            af_txblk_t blk;
+            blk = fast_frame_q.pop_front();
+            stream_q.push_back(blk);
+            if (blk.block != BLOCK_IDLE) begin
+              frame_blocks++;
+            end
+          end
+          fast_waiting_q <= 1'b0;
+        end else begin
+          fast_delay_q <= fast_delay_q - 1;
+        end
+      end
+
+      // next frame
+      if (gap_q != 0) begin
+        gap_q <= gap_q - 1;
+      end else if (generate_on && !fast_waiting_q && !fast_start_q && (stream_q.size() < 6)
+                   && (frames_started < frames_wanted)
+                   && (entry_state_q[next_qidx] == VS_FREE) && !commit_hit[next_qidx]
+                   && ((next_kind != F_FAST) || (stream_q.size() == 0))) begin
+        // a fast start needs an empty stream, the previous frame's idles included
+        frame_kind_e kind;
+        int unsigned length;
+        verdict_e verdict;
+        af_txblk_t blocks[$];
+        kind = next_kind;
+        if (directed) begin
+          length = 60 + (directed_index % 19);
+          verdict = verdict_e'((directed_index / 3) % V_KINDS);
+          next_kind = frame_kind_e'((directed_index + 1) % 3);
+        end else begin
+          length = ($urandom_range(3) == 0) ? $urandom_range(300, 60) : $urandom_range(90, 60);
+          verdict = verdict_e'($urandom_range(V_KINDS - 1));
+          next_kind = frame_kind_e'($urandom_range(2));
+        end
+        build_frame(kind, length, next_qidx, stamp, blocks);
+        if (kind != F_HOST) begin
+          entry_verdict[next_qidx] = verdict;
+          entry_state_q[next_qidx] <= (verdict == V_PASS) ? VS_PASS
+              : (verdict == V_FAIL) ? VS_FAIL : VS_PENDING;
+          next_qidx = (next_qidx + 1) % QUEUE_DEPTH;
+        end
+        if (kind == F_FAST) begin
+          fast_start_q <= 1'b1;
+          fire.valid   <= 1'b1;
+          fire.stamp   <= stamp;
+          fast_frame_q = blocks;
+          fast_waiting_q <= 1'b1;
+          fast_delay_q   <= wide ? $urandom_range(2) : $urandom_range(1);
+        end else begin
+          foreach (blocks[index]) begin
+            stream_q.push_back(blocks[index]);
+            if (blocks[index].block != BLOCK_IDLE) begin
+              frame_blocks++;
+            end
+          end
+        end
+        frames_started++;
+        directed_index++;
+        if (directed) begin
+          gap_q <= directed_index % 5;
+        end else begin
+          gap_q <= ($urandom_range(3) == 0) ? $urandom_range(12) : 0;
+        end
+      end
+      stream_frame_blocks <= frame_blocks;
+
+      // Stream heads as they stand after this cycle. Between frames the framer sometimes offers a
+      // single block, which moves later frames to the other slot.
+      one_slot_q <= ($urandom_range(3) == 0);
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        head_q[slot] <= (stream_q.size() > slot) ? stream_q[slot] : af_txblk_t'('0);
+      end
+      if ((stream_q.size() > 1) && ($urandom_range(
+              3
+          ) == 0) && (stream_q[0].block == BLOCK_IDLE) && !stream_q[0].order) begin
+        head_q[1] <= '0;
+      end
+    end
+  end
+
+  // requests
+  bit ready_on;
+  bit wide;
+  int unsigned ready_wait_q;
+
+  always_ff @(posedge clk) begin
+    tx_ready <= '0;
+    if (ready_on) begin
+      if (ready_wait_q <= 1) begin
+        int unsigned space;
+        case (spacing)
+          SPACE_TWO:   space = 2;
+          SPACE_THREE: space = 3;
+          default:     space = $urandom_range(3, 2);
+        endcase
+        tx_ready <= wide ? '1 : {3'($urandom), 1'b1};
+        ready_wait_q <= space;
+        cov_spacing[space]++;
+      end else begin
+        ready_wait_q <= ready_wait_q - 1;
+      end
+    end else begin
+      ready_wait_q <= 0;
+    end
+  end
+
+  // output lanes
+  bit in_frame;
+  int unsigned rounds;
+  logic [LANES-1:0][7:0] bip_acc;
+  bit reset_seen_q;
+
+  function automatic void check_block(input logic [BLOCK_W-1:0] plain, input int unsigned pos,
+                                      ref bit order_start, ref logic [STAMP_W-1:0] start_stamp);
+    expect_t want;
+    if (plain == BLOCK_IDLE) begin
+      if (in_frame) begin
+        fail($sformatf("idle inside a frame at position %0d", pos));
+      end
+      return;
+    end
+    if (expect_q.size() == 0) begin
+      fail($sformatf("unexpected block %h at position %0d", plain, pos));
+      return;
+    end
+    want = expect_q.pop_front();
+    if (plain !== want.block) begin
+      fail($sformatf("lane block %h at position %0d, expected %h", plain, pos, want.block));
+    end
+    if (want.start) begin
+      if (in_frame) begin
+        fail("second start inside a frame");
+      end
+      in_frame = 1'b1;
+      if (wide) begin
+        cov_start_pos[pos]++;
+        cov_wide_frames++;
+      end
+      if (want.order) begin
+        order_start = 1'b1;
+        start_stamp = want.stamp;
+      end
+    end
+    if (want.last) begin
+      in_frame = 1'b0;
+    end
+  endfunction
+
+  always_ff @(posedge clk) begin
+    reset_seen_q <= !rst_n;
+    if (reset_seen_q) begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        if (tx_valid[lane] && (tx_block[lane] != BLOCK_ERROR)) begin
+          fail($sformatf("lane %0d answered in reset without the error block", lane));
+        end
+      end
+    end
+    if (!rst_n) begin
+      descrambler = SCRAMBLER_SEED;
+      in_frame = 1'b0;
+    end else if (!reset_seen_q && (tx_valid != '0)) begin
+      bit order_start;
+      logic [STAMP_W-1:0] start_stamp;
+      order_start = 1'b0;
+      start_stamp = '0;
+      if (!wide) begin
+        for (int unsigned lane = 1; lane < LANES; lane++) begin
+          if (tx_valid[lane] && (tx_block[lane] != BLOCK_IDLE)) begin
+            fail($sformatf("unused lane %0d sent %h", lane, tx_block[lane]));
+          end
+        end
+        if (tx_valid[0]) begin
+          check_block(descramble(tx_block[0]), 0, order_start, start_stamp);
+        end
+      end else begin
+        if (tx_valid != '1) begin
+          fail("40GBASE-R lanes answered apart");
+        end
+        if ((rounds % (32'(cfg.am.interval) + 1)) == 0) begin
+          for (int unsigned lane = 0; lane < LANES; lane++) begin
+            logic [BLOCK_W-1:0] marker;
+            marker = expected_marker(lane, (rounds == 0) ? 8'h00 : bip_acc[lane]);
+            if (tx_block[lane] !== marker) begin
+              fail($sformatf("lane %0d marker %h, expected %h", lane, tx_block[lane], marker));
+            end
+            bip_acc[lane] <= clause82_bip(tx_block[lane]);
+          end
+          cov_markers++;
+        end else begin
+          for (int unsigned lane = 0; lane < LANES; lane++) begin
+            bip_acc[lane] <= bip_acc[lane] ^ clause82_bip(tx_block[lane]);
+            check_block(descramble(tx_block[lane]), lane, order_start, start_stamp);
+          end
+        end
+        rounds++;
+      end
+      if (order_start) begin
+        if (!lat_valid || (lat_cycles != stamp - start_stamp)) begin
+          fail($sformatf(
+               "latency %0b/%0d, expected %0d", lat_valid, lat_cycles, 16'(stamp - start_stamp)));
+        end
+      end else if (lat_valid) begin
+        fail("latency capture without an order start");
+      end
+    end else if (lat_valid) begin
+      fail("latency capture without a lane answer");
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      cycle <= cycle + 1;
+    end
+  end
+
+  // phases
+  task automatic run_frames(input int unsigned count, input spacing_e space);
+    int unsigned waited;
+    spacing = space;
+    frames_wanted = frames_started + count;
+    generate_on = 1'b1;
+    waited = 0;
+    while ((frames_started < frames_wanted) || (stream_q.size() != 0) || fast_waiting_q
+           || fast_start_q || (expect_q.size() != 0) || in_frame) begin
+      @(posedge clk);
+      waited++;
+      if (waited > count * MAX_PENDING_CYCLES) begin
+        $fatal(1, "tb_tx_out: FAIL, traffic stalled with %0d blocks expected", expect_q.size());
+      end
+    end
+    generate_on = 1'b0;
+    repeat (8) @(posedge clk);
+  endtask
+
+  // the output stage takes the new mode only while quiet, so requests pause around the change
+  task automatic enter_mode(input af_mode_e mode);
+    ready_on = 1'b0;
+    repeat (6) @(posedge clk);
+    cfg.mode = mode;
+    repeat (4) @(posedge clk);
+    wide = (mode == MODE_40G);
+    rounds = 0;
+    ready_on = 1'b1;
+  endtask
+
+  task automatic reset_check();
+    ready_on = 1'b1;
+    wide = 1'b0;
+    rst_n = 1'b0;
+    repeat (12) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  int unsigned random_frames;
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) begin
+      test_name = "directed";
+    end
+    if (!$value$plusargs("frames=%d", random_frames)) begin
+      random_frames = 400;
+    end
+    directed = (test_name == "directed");
+    directed_index = 0;
+    frames_started = 0;
+    frames_wanted = 0;
+    next_qidx = 0;
+    generate_on = 1'b0;
+    ready_on = 1'b0;
+    wide = 1'b0;
+    spacing = SPACE_RANDOM;
+    cycle = 0;
+    rounds = 0;
+    bip_acc = '0;
+    for (int unsigned entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      entry_verdict[entry] = V_PASS;
+    end
+    cfg = '0;
+    cfg.am.interval = 16'd7;
+    cfg.am.bip_pos = 3'd3;
+    cfg.am.marker[0] = 24'h477690;
+    cfg.am.marker[1] = 24'hE6C4F0;
+    cfg.am.marker[2] = 24'h9B65C5;
+    cfg.am.marker[3] = 24'h3D79A2;
+    if (test_name == "random-1") begin
+      cfg.am.interval = 16'd3;
+      cfg.am.bip_pos  = 3'd0;
+    end else if (test_name == "random-2") begin
+      cfg.am.interval = 16'd20;
+      cfg.am.bip_pos  = 3'd5;
+    end else if (!directed) begin
+      $fatal(1, "tb_tx_out: FAIL, unknown test %s", test_name);
+    end
+
+    reset_check();
+
+    if (directed) begin
+      // every length from 60 to 78 with every frame kind and verdict, single lane then 40GBASE-R
+      run_frames(95, SPACE_RANDOM);
+      enter_mode(MODE_40G);
+      run_frames(95, SPACE_TWO);
+      run_frames(95, SPACE_THREE);
+      run_frames(95, SPACE_RANDOM);
+    end else begin
+      cfg.mode = (test_name == "random-2") ? MODE_25G : MODE_10G;
+      run_frames(random_frames / 4, SPACE_RANDOM);
+      enter_mode(MODE_40G);
+      run_frames(random_frames / 4, SPACE_TWO);
+      run_frames(random_frames / 2, SPACE_RANDOM);
+    end
+
+    $display("tb_tx_out: %0d frames, %0d good orders, %0d killed, %0d fast starts, %0d markers",
+             frames_started, cov_goods, cov_kills, cov_fast, cov_markers);
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      $display(
+          "tb_tx_out: commit in slot %0d, pass %0d, pending %0d, fail %0d, pass at commit %0d,",
+          slot, cov_commit[slot][V_PASS], cov_commit[slot][V_PENDING], cov_commit[slot][V_FAIL],
+          cov_commit[slot][V_PASS_AT_COMMIT]);
+      $display("tb_tx_out:   pass after commit %0d, terminates %0d", cov_commit[slot][V_PASS_LATE],
+               cov_term_slot[slot]);
+    end
+    $display("tb_tx_out: FCS whole %0d, across slots %0d, across cycles %0d, in the terminate %0d",
+             cov_fcs_whole, cov_fcs_slots, cov_fcs_cycles, cov_commit_term);
+    $display("tb_tx_out: 40GBASE-R starts at positions 0 to 3: %0d %0d %0d %0d", cov_start_pos[0],
+             cov_start_pos[1], cov_start_pos[2], cov_start_pos[3]);
+    $display("tb_tx_out: rounds at spacing 2 %0d, at spacing 3 %0d", cov_spacing[2],
+             cov_spacing[3]);
+
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      for (int unsigned kind = 0; kind < V_KINDS; kind++) begin
+        if (cov_commit[slot][kind] == 0) begin
+          fail($sformatf("no commit block in slot %0d with verdict kind %0d", slot, kind));
+        end
+      end
+      if (cov_term_slot[slot] == 0) begin
+        fail($sformatf("no terminate in slot %0d", slot));
+      end
+    end
+    for (int unsigned pos = 0; pos < LANES; pos++) begin
+      if (cov_start_pos[pos] == 0) begin
+        fail($sformatf("no 40GBASE-R start at position %0d", pos));
+      end
+    end
+    if ((cov_fcs_whole == 0) || (cov_fcs_slots == 0) || (cov_fcs_cycles == 0)
+        || (cov_commit_term == 0) || (cov_markers < 4) || (cov_fast == 0)
+        || (cov_spacing[2] == 0) || (cov_spacing[3] == 0)) begin
+      fail("a case was never reached");
+    end
+    if (expect_q.size() != 0) begin
+      fail($sformatf("%0d blocks never left", expect_q.size()));
+    end
+    if (errors != 0) begin
+      $fatal(1, "tb_tx_out: FAIL, %0d errors", errors);
+    end
+    $display("tb_tx_out: PASS");
+    $finish;
+  end
+
+endmodule
