@@ -423,8 +423,35 @@ module af_feed_framer
     end
   end
 
-  // second events of a kind in one cycle
-  assign events_second = '0;
+  // Two short matched messages can both overrun in one beat, and each counts. Every other event
+  // comes once per beat at most. The header check is taken from the first event's register, so
+  // this adds no load to it.
+  logic [SLOTS_W-1:0] overrun_at;
+  logic overrun_both_q;
+
+  always_comb begin
+    for (int slot = 0; slot < int'(SLOTS_W); slot++) begin
+      logic [NUM_MSG_TMPL-1:0] fits;
+      for (int m = 0; m < int'(NUM_MSG_TMPL); m++) begin
+        fits[m] = len_t'(tmpl_end_q[m]) <= walk.msg_len[slot];
+      end
+      overrun_at[slot] = walk.msg_valid[slot] && (walk.msg_pick[slot] != '0)
+                       && ((walk.msg_pick[slot] & fits) == '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      overrun_both_q <= 1'b0;
+    end else begin
+      overrun_both_q <= &overrun_at;
+    end
+  end
+
+  always_comb begin
+    events_second = '0;
+    events_second[CNT_FEED_OVERRUN] = events[CNT_FEED_OVERRUN] && overrun_both_q;
+  end
 
   // checks
   property p_lookup_in_beat;

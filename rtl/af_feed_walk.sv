@@ -4,13 +4,14 @@
 // whose type byte is in the beat is given out with its start and length. A length split over two
 // beats keeps its low byte, and a type byte that falls in a later beat than its length waits
 // there. A short length, or a message or length field that runs past the payload end, stops the
-// walk for the rest of the frame. The first step is worked out for every lane at once against
-// registered positions, so the beat's data meets only adds, compares and one pick.
+// walk for the rest of the frame. Each length is worked out for every lane at once, and the
+// registered position or the previous length picks one, so the beat's data meets only adds,
+// compares and picks.
 module af_feed_walk
   import af_pkg::*;
 #(
     // length prefixes read per beat: 1 for 8-byte beats, 2 for 16-byte beats
-    parameter int unsigned STEPS = 1
+    parameter int unsigned STEPS = 2
 ) (
     input  logic                                          clk,
     input  logic                                          rst_n,
@@ -18,7 +19,10 @@ module af_feed_walk
     input  logic                                          sof,
     input  logic                                          on,
     input  logic [           LEN_W-1:0]                   pay_len,
+    input  logic [             LEN_W:0]                   first_room,
     input  logic [           LEN_W-1:0]                   offset,
+    input  logic [           LEN_W-1:0]                   head_rel,
+    input  logic [      BEAT_BYTES-1:0]                   head_lane,
     input  logic [$clog2(BEAT_BYTES):0]                   beat_bytes,
     input  logic [      BEAT_BYTES-1:0]                   keep,
     input  logic [      BEAT_BYTES-1:0][             7:0] data,
@@ -46,11 +50,6 @@ module af_feed_walk
     return (rel < len_t'(BEAT_BYTES)) && keep_bits[rel[IDX_W-1:0]];
   endfunction
 
-  function automatic logic [7:0] byte_at(input logic [IDX_W-1:0] index,
-                                         input logic [BEAT_BYTES-1:0][7:0] bytes);
-    return bytes[index];
-  endfunction
-
   // the length runs past the payload end, with a negative room when the start is already past it
   function automatic logic runs_over(input logic [15:0] length, input room_t room);
     return room[ROOM_W-1] || (length > 16'(room[LEN_W-1:0]));
@@ -73,6 +72,12 @@ module af_feed_walk
   function automatic logic [BEAT_BYTES-1:0] hot_of(input len_t rel);
     for (int j = 0; j < int'(BEAT_BYTES); j++) begin
       hot_of[j] = (rel + len_t'(1)) == len_t'(j);
+    end
+  endfunction
+
+  function automatic logic [BEAT_BYTES-1:0] hot_at(input len_t rel);
+    for (int j = 0; j < int'(BEAT_BYTES); j++) begin
+      hot_at[j] = rel == len_t'(j);
     end
   endfunction
 
@@ -138,7 +143,7 @@ module af_feed_walk
       run_start = act && !sof && (first ? on : active_q);
       bound = first ? pay_len : pay_len_q;
       start_next = first ? len_t'(FEED_HDR) : next_q;
-      start_rel = first ? (len_t'(FEED_HDR) - offset) : rel_q;
+      start_rel = first ? head_rel : rel_q;
     end
   end
 
@@ -154,6 +159,10 @@ module af_feed_walk
   len_t [BEAT_BYTES-1:0] cand_next;
   len_t [BEAT_BYTES-1:0] cand_rel;
   len_t [BEAT_BYTES-1:0] cand_near;
+  logic [BEAT_BYTES-1:0][BEAT_BYTES-1:0] cand_lo_hot;
+  logic [BEAT_BYTES-1:0][BEAT_BYTES-1:0] cand_hi_hot;
+  logic [BEAT_BYTES-1:0][BEAT_BYTES-1:0] cand_type_hot;
+  logic [BEAT_BYTES-1:0][NUM_MSG_TMPL-1:0] lane_pick;
   room_t room_start;
   room_t room_start_less;
   logic [15:0] first_len;
@@ -163,33 +172,36 @@ module af_feed_walk
   logic first_last;
   len_t first_next;
   len_t first_rel;
-  len_t first_near;
 
   always_comb begin
-    if (STEPS == 1) begin
+    // Once started, the walk keeps its room before the payload end and the lane of its next
+    // length high byte in registers, so the pick needs no compare of the position. Lane 0 takes a
+    // low byte held from the previous beat.
+    if (STEPS == 1 || !first) begin
       room_start = room_q;
     end else begin
-      room_start = room_t'({1'b0, bound}) - room_t'({1'b0, start_next});
+      room_start = first_room;
     end
     room_start_less = room_start - room_t'(1);
 
-    // A single-step walk keeps the lane of its next length high byte as a registered one-hot, so
-    // the pick needs no compare of the position. Lane 0 takes a low byte held from the previous
-    // beat.
     for (int j = 0; j < int'(BEAT_BYTES); j++) begin
-      if (STEPS == 1) begin
+      if (STEPS == 1 || !first) begin
         first_hot[j] = hot_q[j];
       end else begin
-        first_hot[j] = (start_rel + len_t'(1)) == len_t'(j);
+        first_hot[j] = head_lane[j];
       end
-      cand_len[j]   = {data[j], (j == 0) ? lo_q : data[(j+int'(BEAT_BYTES)-1)%int'(BEAT_BYTES)]};
+      cand_len[j] = {data[j], (j == 0) ? lo_q : data[(j+int'(BEAT_BYTES)-1)%int'(BEAT_BYTES)]};
       cand_short[j] = cand_len[j] < 16'(MSG_MIN);
-      cand_over[j]  = runs_over(cand_len[j], room_start);
-      cand_end[j]   = cand_len[j] == 16'(room_start[LEN_W-1:0]);
-      cand_last[j]  = cand_len[j] == 16'(room_start_less[LEN_W-1:0]);
-      cand_next[j]  = start_next + len_t'(cand_len[j]);
-      cand_rel[j]   = (len_t'(j) - len_t'(1) - len_t'(beat_bytes)) + len_t'(cand_len[j]);
-      cand_near[j]  = skip((IDX_W + 1)'(unsigned'(j) - 1), cand_len[j]);
+      cand_over[j] = runs_over(cand_len[j], room_start);
+      cand_end[j] = cand_len[j] == 16'(room_start[LEN_W-1:0]);
+      cand_last[j] = cand_len[j] == 16'(room_start_less[LEN_W-1:0]);
+      cand_next[j] = start_next + len_t'(cand_len[j]);
+      cand_rel[j] = (len_t'(j) - len_t'(1) - len_t'(beat_bytes)) + len_t'(cand_len[j]);
+      cand_near[j] = skip((IDX_W + 1)'(unsigned'(j) - 1), cand_len[j]);
+      cand_lo_hot[j] = hot_at(cand_near[j]);
+      cand_hi_hot[j] = hot_at(cand_near[j] + len_t'(1));
+      cand_type_hot[j] = hot_at(cand_near[j] + len_t'(2));
+      lane_pick[j] = pick_of(data[j]);
     end
 
     first_len   = '0;
@@ -199,7 +211,6 @@ module af_feed_walk
     first_last  = 1'b0;
     first_next  = '0;
     first_rel   = '0;
-    first_near  = '0;
     for (int j = 0; j < int'(BEAT_BYTES); j++) begin
       first_len   = first_len | (first_hot[j] ? cand_len[j] : '0);
       first_short = first_short | (first_hot[j] && cand_short[j]);
@@ -208,22 +219,48 @@ module af_feed_walk
       first_last  = first_last | (first_hot[j] && cand_last[j]);
       first_next  = first_next | (first_hot[j] ? cand_next[j] : '0);
       first_rel   = first_rel | (first_hot[j] ? cand_rel[j] : '0);
-      first_near  = first_near | (first_hot[j] ? cand_near[j] : '0);
     end
   end
 
+  function automatic logic [7:0] byte_pick(input logic [BEAT_BYTES-1:0] lanes,
+                                           input logic [BEAT_BYTES-1:0][7:0] bytes);
+    byte_pick = '0;
+    for (int j = 0; j < int'(BEAT_BYTES); j++) begin
+      byte_pick = byte_pick | (lanes[j] ? bytes[j] : '0);
+    end
+  endfunction
+
+  function automatic logic [NUM_MSG_TMPL-1:0] type_pick(
+      input logic [BEAT_BYTES-1:0] lanes, input logic [BEAT_BYTES-1:0][NUM_MSG_TMPL-1:0] picks);
+    type_pick = '0;
+    for (int j = 0; j < int'(BEAT_BYTES); j++) begin
+      type_pick = type_pick | (lanes[j] ? picks[j] : '0);
+    end
+  endfunction
+
+  function automatic logic [BEAT_BYTES-1:0] lanes_pick(
+      input logic [BEAT_BYTES-1:0] lanes, input logic [BEAT_BYTES-1:0][BEAT_BYTES-1:0] hots);
+    lanes_pick = '0;
+    for (int j = 0; j < int'(BEAT_BYTES); j++) begin
+      lanes_pick = lanes_pick | (lanes[j] ? hots[j] : '0);
+    end
+  endfunction
+
   // Positions are kept relative to the beat, so a second length in the same beat needs only an
-  // add of the first length and no new subtract.
+  // add of the first length and no new subtract. Within the beat the next start is carried as
+  // one-hot lanes of its low, high and type bytes, which after a length come from the lane
+  // candidates, so a second length costs picks rather than byte selects by a computed index.
   always_comb begin
     logic run;
     len_t rel;
-    len_t near;
+    logic [BEAT_BYTES-1:0] lo_hot;
+    logic [BEAT_BYTES-1:0] hi_hot;
+    logic [BEAT_BYTES-1:0] type_hot;
     room_t room;
     room_t room_less;
     logic at_end;
     logic at_last;
     logic [15:0] length;
-    logic [7:0] low;
     logic is_short;
     logic is_over;
     logic low_ok;
@@ -245,7 +282,6 @@ module af_feed_walk
     overflow = 1'b0;
     slot = 0;
     length = '0;
-    low = '0;
     is_short = 1'b0;
     is_over = 1'b0;
     low_ok = 1'b0;
@@ -256,14 +292,16 @@ module af_feed_walk
       msg_valid[slot] = 1'b1;
       msg_start[slot] = pstart_d;
       msg_len[slot] = plen_d;
-      msg_pick[slot] = pick_of(byte_at(IDX_W'(rel), data));
+      msg_pick[slot] = type_pick(hot_at(rel), lane_pick);
       slot = slot + 1;
       ptype_d = 1'b0;
     end
 
     // length prefixes
     run = run_start;
-    near = start_rel;
+    lo_hot = hot_at(start_rel);
+    hi_hot = first_hot;
+    type_hot = hot_at(start_rel + len_t'(2));
     // the next beat starts where this one ends, since only a start of frame leaves a gap
     rel_d = start_rel - len_t'(beat_bytes);
     hot_d = hot_after(start_rel, beat_bytes);
@@ -272,27 +310,30 @@ module af_feed_walk
     at_end = room == room_t'(0);
     at_last = room == room_t'(1);
     for (int step = 0; step < int'(STEPS); step++) begin
-      low_ok = have_lo_d || byte_here(near, keep);
+      low_ok = have_lo_d || ((lo_hot & keep) != '0);
       if (run) begin
         if (at_end) begin
           active_d = 1'b0;
           run = 1'b0;
         end else if (at_last) begin
-          if (byte_here(near, keep)) begin
+          if ((lo_hot & keep) != '0) begin
             msg_trunc = 1'b1;
             active_d  = 1'b0;
           end
           run = 1'b0;
-        end else if (low_ok && byte_here(near + len_t'(1), keep)) begin
+        end else if (low_ok && ((hi_hot & keep) != '0)) begin
+          // a later step follows a whole length, so it never takes a held low byte
           if (step == 0) begin
             length   = first_len;
             is_short = first_short;
             is_over  = first_over;
           end else begin
-            low = have_lo_d ? lo_d : byte_at(IDX_W'(near), data);
-            length = {byte_at(IDX_W'(near + len_t'(1)), data), low};
-            is_short = length < 16'(MSG_MIN);
-            is_over = runs_over(length, room);
+            length = '0;
+            for (int j = 0; j < int'(BEAT_BYTES); j++) begin
+              length = length | (hi_hot[j] ? cand_len[j] : '0);
+            end
+            is_short = (hi_hot & cand_short) != '0;
+            is_over  = runs_over(length, room);
           end
           have_lo_d = 1'b0;
           if (is_short) begin
@@ -304,12 +345,12 @@ module af_feed_walk
             active_d = 1'b0;
             run = 1'b0;
           end else begin
-            if (byte_here(near + len_t'(2), keep)) begin
+            if ((type_hot & keep) != '0) begin
               overflow = slot >= MSG_SLOTS;
               msg_valid[slot] = 1'b1;
               msg_start[slot] = next_d;
               msg_len[slot] = len_t'(length);
-              msg_pick[slot] = pick_of(byte_at(IDX_W'(near + len_t'(2)), data));
+              msg_pick[slot] = type_pick(type_hot, lane_pick);
               slot = slot + 1;
             end else begin
               ptype_d  = 1'b1;
@@ -320,24 +361,25 @@ module af_feed_walk
               next_d  = first_next;
               rel_d   = first_rel;
               hot_d   = hot_after(start_rel + len_t'(first_len), beat_bytes);
-              near    = first_near;
               at_end  = first_end;
               at_last = first_last;
             end else begin
               next_d  = next_d + len_t'(length);
               rel_d   = rel_d + len_t'(length);
               hot_d   = hot_of(rel_d);
-              near    = skip(near[IDX_W:0], length);
               at_end  = length == 16'(room[LEN_W-1:0]);
               at_last = length == 16'(room_less[LEN_W-1:0]);
             end
+            lo_hot = lanes_pick(hi_hot, cand_lo_hot);
+            type_hot = lanes_pick(hi_hot, cand_type_hot);
+            hi_hot = lanes_pick(hi_hot, cand_hi_hot);
             room = room - room_t'({1'b0, len_t'(length)});
             room_less = room_less - room_t'({1'b0, len_t'(length)});
           end
         end else begin
-          if (byte_here(near, keep)) begin
+          if ((lo_hot & keep) != '0) begin
             have_lo_d = 1'b1;
-            lo_d = byte_at(IDX_W'(near), data);
+            lo_d = byte_pick(lo_hot, data);
           end
           run = 1'b0;
         end
@@ -348,13 +390,13 @@ module af_feed_walk
     if (run) begin
       if (at_end) begin
         active_d = 1'b0;
-      end else if (byte_here(near, keep)) begin
+      end else if ((lo_hot & keep) != '0) begin
         if (at_last) begin
           msg_trunc = 1'b1;
           active_d  = 1'b0;
         end else begin
           have_lo_d = 1'b1;
-          lo_d = byte_at(IDX_W'(near), data);
+          lo_d = byte_pick(lo_hot, data);
         end
       end
     end
@@ -364,9 +406,9 @@ module af_feed_walk
     // a single-step walk loads its first start here
     if (STEPS == 1 && first) begin
       next_d = len_t'(FEED_HDR);
-      rel_d  = len_t'(FEED_HDR) - offset - len_t'(beat_bytes);
-      hot_d  = hot_after(len_t'(FEED_HDR) - offset, beat_bytes);
-      room_d = room_t'({1'b0, pay_len}) - room_t'(FEED_HDR);
+      rel_d  = head_rel - len_t'(beat_bytes);
+      hot_d  = hot_after(head_rel, beat_bytes);
+      room_d = first_room;
     end
 
     // A new frame, or one that is no feed, clears the walk. The steps above read the registered
@@ -394,7 +436,7 @@ module af_feed_walk
       pay_len_q <= '0;
       room_q <= '0;
     end else if (act) begin
-      started_q <= on;
+      started_q <= on && !sof;
       active_q <= active_d;
       next_q <= next_d;
       rel_q <= rel_d;
@@ -461,6 +503,26 @@ module af_feed_walk
   a_room :
   assert property (p_room)
   else $error("room before the payload end out of step with the next start");
+
+  // the position of payload offset 8 in the beat comes registered with its lane
+  property p_first_position;
+    @(posedge clk) disable iff (!rst_n)
+      act |-> ((head_rel == len_t'(FEED_HDR) - offset) && (head_lane == hot_of(
+        head_rel
+    )));
+  endproperty
+  a_first_position :
+  assert property (p_first_position)
+  else $error("registered start of the walk out of step with the payload offset");
+
+  property p_first_room;
+    @(posedge clk) disable iff (!rst_n)
+      (act && on) |-> ((pay_len < len_t'(FEED_HDR)) ? first_room[LEN_W]
+                       : (first_room == room_t'({1'b0, pay_len}) - room_t'(FEED_HDR)));
+  endproperty
+  a_first_room :
+  assert property (p_first_room)
+  else $error("room after the packet header out of step with the payload length");
 
   property p_first_beat_empty;
     @(posedge clk) disable iff (!rst_n) (act && !sof && first && on && (STEPS == 1)) |-> !byte_here(

@@ -8,7 +8,8 @@
 // cleared at the frame end rather than at the next start, so the start flag stays off the beat's
 // paths. Causes go to the verdict as soon as they are known, and the walk follows the feed message
 // lengths so that the feed framer gets each message's start, length and type one beat ahead of
-// its fields.
+// its fields. A beat with close ends the open frame with no bytes and opens the next one, so we
+// mask the state of the old frame in that beat and take its final causes from registers.
 module af_frame_parser
   import af_pkg::*;
 #(
@@ -19,7 +20,7 @@ module af_frame_parser
     parameter type live_t = af_pkg::af_rx_live_t,
     parameter type walk_t = af_pkg::af_walk_t,
     // length prefixes read per beat: 1 for 8-byte beats, 2 for 16-byte beats
-    parameter int unsigned WALK_STEPS = 1
+    parameter int unsigned WALK_STEPS = 2
 ) (
     input  logic       clk,
     input  logic       rst_n,
@@ -45,6 +46,7 @@ module af_frame_parser
   localparam int unsigned TAG_BYTES = 4;
   localparam int unsigned MAX_TAGS = 2;
   localparam int unsigned UDP_HDR = 8;
+  localparam int unsigned FEED_HDR = 8;
   localparam int unsigned FCS_BYTES = 4;
   localparam logic [15:0] ETH_IPV4 = 16'h0800;
   localparam logic [15:0] ETH_VLAN = 16'h8100;
@@ -57,11 +59,6 @@ module af_frame_parser
   typedef logic signed [LEN_W+1:0] hdr_pos_t;
   typedef logic signed [PRED_W:0] gap_t;
 
-  function automatic logic [7:0] byte_at(input logic [IDX_W-1:0] index,
-                                         input logic [BEAT_BYTES-1:0][7:0] data);
-    return data[index];
-  endfunction
-
   function automatic logic is_tag(input logic [15:0] value);
     return (value == ETH_VLAN) || (value == ETH_QINQ);
   endfunction
@@ -70,9 +67,22 @@ module af_frame_parser
     return len_t'(ETH_HDR) + len_t'(TAG_BYTES) * len_t'(tag_count);
   endfunction
 
+  function automatic logic [BEAT_BYTES-1:0] lane_hot(input hdr_pos_t position);
+    for (int k = 0; k < int'(BEAT_BYTES); k++) begin
+      lane_hot[k] = position == hdr_pos_t'(k);
+    end
+  endfunction
+
+  function automatic logic [BEAT_BYTES-1:0] lanes_below(input len_t bound);
+    for (int k = 0; k < int'(BEAT_BYTES); k++) begin
+      lanes_below[k] = len_t'(unsigned'(k)) < bound;
+    end
+  endfunction
+
   // frame state
   logic open_q;
   logic discard_q;
+  logic ipv4_q;
   logic [FID_W-1:0] fid_q;
   logic [FID_W-1:0] fid_next_q;
   len_t count_q;
@@ -84,6 +94,8 @@ module af_frame_parser
   logic [3:0] ihl_q;
   logic ver_seen_q;
   len_t walk_offset_q;
+  len_t walk_first_q;
+  logic [BEAT_BYTES-1:0] walk_first_lane_q;
   logic pred_known_q;
   logic [PRED_W-1:0] expected_q;
   logic [PRED_W-1:0] allowed_max_q;
@@ -95,6 +107,7 @@ module af_frame_parser
   len_t max_frame;
   len_t max_frame_q;
   len_t room_q;
+  logic [BEAT_BYTES-1:0] room_lanes_q;
 
   assign max_frame = (cfg.max_frame < len_t'(MIN_FRAME)) ? len_t'(MIN_FRAME) : cfg.max_frame;
 
@@ -102,7 +115,11 @@ module af_frame_parser
   logic act;
   logic sof;
   logic sof_raw;
+  logic close_raw;
+  logic close_end;
+  len_t count_base;
   logic [BEAT_BYTES-1:0] keep_here;
+  logic [BEAT_BYTES-1:0] keep_open;
   logic [BEAT_BYTES-1:0] keep_cut;
   logic [IDX_W:0] run_end;
   logic [IDX_W:0] nbytes;
@@ -111,6 +128,7 @@ module af_frame_parser
   logic giant_cut;
   len_t frame_max;
   len_t room;
+  logic [BEAT_BYTES-1:0] room_lanes;
   logic frame_end;
   logic [FID_W-1:0] fid_now;
   af_cause_t seen_base;
@@ -118,14 +136,19 @@ module af_frame_parser
 
   // The header view, the checksum and the byte count take the beat without the act gate, and
   // their selects take the start flag without the valid gate, to keep both off their paths.
-  // Everything they feed is registered or reported only on an act beat.
+  // Everything they feed is registered or reported only on an act beat. A close beat opens the
+  // next frame over the old frame's state, which is masked here by the raw close flag rather than
+  // cleared, because no frame end came before it.
   always_comb begin
     sof = beat.valid && beat.sof;
     sof_raw = beat.sof;
+    close_raw = beat.close;
+    close_end = beat.valid && beat.close && open_q && !discard_q;
     act = sof || (beat.valid && open_q && !discard_q);
     fid_now = sof ? fid_next_q : fid_q;
-    seen_base = seen_q;
-    ver_seen = ver_seen_q;
+    seen_base = close_raw ? '0 : seen_q;
+    ver_seen = ver_seen_q && !close_raw;
+    count_base = close_raw ? '0 : count_q;
 
     // The kept lanes are one run that starts at lane 0 or at the start lane, so the byte count
     // is the end of the run less its start, with no adder tree over the keep.
@@ -137,18 +160,23 @@ module af_frame_parser
     end
     nbytes = run_end - (sof_raw ? (IDX_W + 1)'(beat.sof_idx) : '0);
     frame_max = sof_raw ? max_frame : max_frame_q;
-    count_raw = {1'b0, count_q} + (LEN_W + 1)'(nbytes);
-    // A start of frame beat finds the room at its maximum, so it is never cut. The count is not
-    // held at the maximum on a cut, because the frame end then clears all that it feeds.
-    giant_cut = act && (room_q < len_t'(BEAT_BYTES)) && beat.keep[room_q[IDX_W-1:0]];
+    count_raw = {1'b0, count_base} + (LEN_W + 1)'(nbytes);
     count_sum = count_raw[LEN_W-1:0];
 
+    // The lanes still below the maximum are registered as a mask. A start of frame beat finds
+    // them all set, so it is never cut, and the mask of a closed frame is ignored. The count is
+    // not held at the maximum on a cut, because the frame end then clears all that it feeds.
     for (int k = 0; k < int'(BEAT_BYTES); k++) begin
-      keep_here[k] = beat.keep[k] && (len_t'(unsigned'(k)) < room_q);
+      keep_here[k] = beat.keep[k] && (room_lanes_q[k] || close_raw);
     end
+    // The walk and the UDP length flag ignore a start of frame beat, so they take the lanes
+    // without the close term, which is only needed there.
+    keep_open = beat.keep & room_lanes_q;
+    giant_cut = act && !close_raw && ((beat.keep & ~room_lanes_q) != '0);
     keep_cut = act ? keep_here : '0;
 
     room = (sof_raw ? max_frame : room_q) - len_t'(nbytes);
+    room_lanes = lanes_below(room);
 
     frame_end = act && (beat.eof || giant_cut);
   end
@@ -202,7 +230,8 @@ module af_frame_parser
       tags = 2'd0;
     end
     tag_hot = {tag2, tag1 && !tag2, !tag1};
-    ipv4 = act && type_known && (ether_type == ETH_IPV4);
+    // the new frame of a close beat has no header bytes yet
+    ipv4 = act && !close_raw && type_known && (ether_type == ETH_IPV4);
   end
 
   // IPv4 header
@@ -304,6 +333,7 @@ module af_frame_parser
   logic csum_folds;
   logic csum_bad;
   len_t walk_offset_next;
+  len_t walk_first;
 
   af_ipv4_csum #(
       .hdr_pos_t(hdr_pos_t),
@@ -315,6 +345,7 @@ module af_frame_parser
       .keep     (beat.keep),
       .act      (act),
       .frame_end(frame_end),
+      .close    (close_raw),
       .sof_raw  (sof_raw),
       .sof_at   (sof_at),
       .nbytes   (nbytes),
@@ -325,6 +356,22 @@ module af_frame_parser
       .folds    (csum_folds)
   );
 
+  // The UDP header lanes of the next beat are decoded here and registered, so the UDP length
+  // reaches the walk through a one-hot pick rather than the header end's add and compare.
+  hdr_pos_t end_next;
+  logic [3:0][BEAT_BYTES-1:0] udp_lanes;
+  logic [3:0] udp_before;
+  logic [3:0][BEAT_BYTES-1:0] udp_lanes_q;
+  logic [3:0] udp_before_q;
+
+  always_comb begin
+    end_next = hdr_to[(tags>2'(MAX_TAGS))?2'(MAX_TAGS) : tags];
+    for (int c = 0; c < 4; c++) begin
+      udp_lanes[c]  = lane_hot(end_next + hdr_pos_t'(c + 2));
+      udp_before[c] = end_next < -hdr_pos_t'(c + 2);
+    end
+  end
+
   // payload offset and checksum result
   always_comb begin
     walk_offset_next = '0;
@@ -334,7 +381,9 @@ module af_frame_parser
                          | len_t'(unsigned'(hdr_pos_t'(0) - hdr_to[t] - hdr_pos_t'(UDP_HDR)));
       end
     end
-    csum_bad = ip_complete && (ihl_q >= IHL_MIN) && !csum_folds;
+    // payload offset 8 relative to lane 0 of the next beat
+    walk_first = len_t'(FEED_HDR) - walk_offset_next;
+    csum_bad   = ip_complete && (ihl_q >= IHL_MIN) && !csum_folds;
   end
 
   // length prediction, registered for the beats after the total length
@@ -373,7 +422,7 @@ module af_frame_parser
     expected = ((short_at & tag_hot) != '0) ? PRED_W'(MIN_FRAME) : predicted;
     pad_allowed = (pad_at & tag_hot) != '0;
     allowed_max = pad_allowed ? padded_max : expected;
-    pred_known = pred_known_q;
+    pred_known = pred_known_q && !close_raw;
 
     // A giant ends at its maximum length. Every other beat compares its byte count with the
     // bytes that were left before the expected and the largest allowed length.
@@ -396,9 +445,12 @@ module af_frame_parser
 
   // UDP header and group match
   logic udp_on;
+  logic udp_ok;
+  logic udp_ok_q;
   logic [3:0][7:0] udp;
   logic port_here;
   logic len_here;
+  logic walk_on;
   logic [15:0] udp_port;
   logic [15:0] udp_len;
   logic [3:0] udp_here;
@@ -408,16 +460,23 @@ module af_frame_parser
   logic feed;
 
   always_comb begin
-    udp_on = ipv4 && ver_seen && ((udp_ok_at & tag_hot) != '0);
+    udp_ok = (udp_ok_at & tag_hot) != '0;
+    udp_on = ipv4 && ver_seen && udp_ok;
     for (int c = 0; c < 4; c++) begin
-      logic [IDX_W-1:0] lane;
-      lane = end_lane + IDX_W'(unsigned'(c + 2));
-      udp_here[c] = (end_rel >= -hdr_pos_t'(c + 2))
-                  && (end_rel < hdr_pos_t'(BEAT_BYTES) - hdr_pos_t'(c + 2)) && keep_here[lane];
-      udp[c] = udp_here[c] ? byte_at(lane, beat.data) : udp_q[c];
+      logic [7:0] picked;
+      picked = '0;
+      for (int k = 0; k < int'(BEAT_BYTES); k++) begin
+        picked = picked | (udp_lanes_q[c][k] ? beat.data[k] : '0);
+      end
+      udp_here[c] = (udp_lanes_q[c] & keep_open) != '0;
+      udp[c] = udp_here[c] ? picked : udp_q[c];
     end
-    port_here = udp_on && (udp_here[1] || (end_rel < -hdr_pos_t'(3)));
-    len_here  = udp_on && (udp_here[3] || (end_rel < -hdr_pos_t'(5)));
+    port_here = udp_on && (udp_here[1] || udp_before_q[1]);
+    // The IP header bytes that allow a UDP header all come a beat or more before the UDP length,
+    // so its flag takes them from registers and the walk start stays off the header view. The
+    // walk ignores it in a start of frame beat, so only the other users take the close.
+    walk_on   = act && ipv4_q && ver_seen_q && udp_ok_q && (udp_here[3] || udp_before_q[3]);
+    len_here  = walk_on && !close_raw;
     udp_port  = {udp[0], udp[1]};
     udp_len   = {udp[2], udp[3]};
     // the UDP length is always a beat or more after the IP total length
@@ -436,6 +495,7 @@ module af_frame_parser
 
   // feed message walk
   len_t pay_len;
+  logic [LEN_W:0] first_room;
   len_t walk_offset;
   logic [BEAT_BYTES-1:0] walk_keep;
   len_t [BEAT_BYTES-1:0] lane_offset;
@@ -447,6 +507,14 @@ module af_frame_parser
       pay_len = LEN_MAX;
     end else begin
       pay_len = len_t'(udp_len - 16'(UDP_HDR));
+    end
+    // The room after the packet header is pay_len less 8 with one subtract. Under 16 bytes it is
+    // left negative without the clamp of pay_len, because the walk treats every negative room
+    // alike.
+    if (udp_len > 16'(UDP_HDR + LEN_MAX)) begin
+      first_room = (LEN_W + 1)'(LEN_MAX) - (LEN_W + 1)'(FEED_HDR);
+    end else begin
+      first_room = (LEN_W + 1)'(udp_len - 16'(UDP_HDR + FEED_HDR));
     end
     walk_offset = walk_offset_q;
     // Each lane's payload offset is compared with the UDP length itself, so the payload length
@@ -473,11 +541,14 @@ module af_frame_parser
       .rst_n     (rst_n),
       .act       (act),
       .sof       (sof),
-      .on        (len_here),
+      .on        (walk_on),
       .pay_len   (pay_len),
+      .first_room(first_room),
       .offset    (walk_offset),
+      .head_rel  (walk_first_q),
+      .head_lane (walk_first_lane_q),
       .beat_bytes(nbytes),
-      .keep      (keep_here),
+      .keep      (keep_open),
       .data      (beat.data),
       .tmpl_en   (cfg.msg_en),
       .tmpl_type (cfg.msg_type),
@@ -492,6 +563,8 @@ module af_frame_parser
   // causes
   af_cause_t found;
   af_cause_t fresh;
+  af_cause_t close_found;
+  logic close_complete;
 
   always_comb begin
     found = '0;
@@ -504,24 +577,43 @@ module af_frame_parser
     fresh = found & ~seen_base;
   end
 
+  // The frame that a close ends gets what a terminate with no bytes would have given it, all
+  // from registers. Its bad event would meet the new frame's, so its causes go out only with its
+  // done event.
+  always_comb begin
+    close_complete = ver_seen_q && (end_rel <= 0);
+    close_found = '0;
+    close_found.pcs = 1'b1;
+    close_found.runt = count_q < len_t'(MIN_FRAME);
+    close_found.length = ipv4_q && (!close_complete || !pred_known_q
+        || !((expected_gap == 0) || (pad_allowed_q && (expected_gap <= 0) && (allowed_gap >= 0))));
+  end
+
   // frame and header state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_q <= 1'b0;
       discard_q <= 1'b0;
+      ipv4_q <= 1'b0;
       fid_q <= '0;
       fid_next_q <= '0;
       count_q <= '0;
       max_frame_q <= '0;
       room_q <= LEN_MAX;
+      room_lanes_q <= '1;
       seen_q <= '0;
       udp_q <= '0;
+      udp_lanes_q <= '0;
+      udp_before_q <= '0;
+      udp_ok_q <= 1'b0;
       ip_payload_q <= '0;
       group_q <= 1'b0;
       tags_q <= '0;
       ihl_q <= '0;
       ver_seen_q <= 1'b0;
       walk_offset_q <= '0;
+      walk_first_q <= len_t'(FEED_HDR);
+      walk_first_lane_q <= lane_hot(hdr_pos_t'(FEED_HDR + 1));
       pred_known_q <= 1'b0;
       expected_q <= '0;
       allowed_max_q <= '0;
@@ -537,22 +629,30 @@ module af_frame_parser
         discard_q <= !beat.eof;
       end else if (sof) begin
         open_q <= 1'b1;
+        discard_q <= 1'b0;
       end else if (beat.valid && beat.eof) begin
         discard_q <= 1'b0;
       end
 
       if (act) begin
+        ipv4_q <= ipv4;
         count_q <= count_sum;
         max_frame_q <= frame_max;
         room_q <= room;
+        room_lanes_q <= room_lanes;
         seen_q <= seen_base | found;
         udp_q <= udp;
+        udp_lanes_q <= udp_lanes;
+        udp_before_q <= udp_before;
+        udp_ok_q <= udp_ok;
         ip_payload_q <= ip_payload_next;
         group_q <= group_hit;
         tags_q <= tags;
         ihl_q <= ihl;
         ver_seen_q <= ver_seen || ver_here;
         walk_offset_q <= walk_offset_next;
+        walk_first_q <= walk_first;
+        walk_first_lane_q <= lane_hot(signed'({2'b00, walk_first + len_t'(1)}));
         pred_known_q <= pred_known || total_here;
         expected_q <= expected;
         allowed_max_q <= allowed_max;
@@ -560,8 +660,10 @@ module af_frame_parser
 
         // the next beat opens a frame, which finds its state cleared
         if (frame_end) begin
+          ipv4_q <= 1'b0;
           count_q <= '0;
           room_q <= LEN_MAX;
+          room_lanes_q <= '1;
           seen_q <= '0;
           group_q <= 1'b0;
           ver_seen_q <= 1'b0;
@@ -606,21 +708,27 @@ module af_frame_parser
       pbeat.beat.valid <= beat.valid;
       pbeat.beat.data <= beat.data;
       pbeat.beat.keep <= keep_cut;
+      pbeat.beat.close <= close_end;
       pbeat.beat.sof <= sof;
       pbeat.beat.sof_idx <= beat.sof_idx;
       pbeat.beat.eof <= frame_end;
       pbeat.beat.err <= act && (beat.err || giant_cut);
       pbeat.beat.stamp <= beat.stamp;
       pbeat.fid <= fid_now;
+      pbeat.close_fid <= fid_q;
 
       parse_evt.alloc <= sof;
       parse_evt.alloc_id <= fid_next_q;
       parse_evt.bad <= act && (fresh != '0);
       parse_evt.bad_id <= fid_now;
       parse_evt.bad_cause <= act ? fresh : '0;
-      parse_evt.done <= frame_end;
-      parse_evt.done_id <= fid_now;
-      parse_evt.done_cause <= frame_end ? (seen_base | found) : '0;
+      parse_evt.done <= frame_end || close_end;
+      parse_evt.done_id <= close_end ? fid_q : fid_now;
+      if (close_end) begin
+        parse_evt.done_cause <= seen_q | close_found;
+      end else begin
+        parse_evt.done_cause <= frame_end ? (seen_base | found) : '0;
+      end
 
       if (act) begin
         live.open <= !frame_end;
@@ -651,16 +759,34 @@ module af_frame_parser
     end
   end
 
-  // second events of a kind in one cycle
+  // one frame opens and one feed frame is found per beat at most
   assign events_second = '0;
 
   // checks
   property p_sof_closed;
-    @(posedge clk) disable iff (!rst_n) (beat.valid && beat.sof) |-> !open_q;
+    @(posedge clk) disable iff (!rst_n) (beat.valid && beat.sof && !beat.close) |-> !open_q;
   endproperty
   a_sof_closed :
   assert property (p_sof_closed)
   else $error("start of frame while a frame is open");
+
+  // a close opens the next frame in slot 1 and ends only the frame the decoder had open
+  property p_close_form;
+    @(posedge clk) disable iff (!rst_n)
+      (beat.valid && beat.close) |-> (beat.sof && !beat.eof && beat.sof_idx[IDX_W-1]
+                                      && (open_q || discard_q));
+  endproperty
+  a_close_form :
+  assert property (p_close_form)
+  else $error("close without a start in slot 1 or without an open frame");
+
+  // a close and a frame end never share a beat
+  property p_two_ends;
+    @(posedge clk) disable iff (!rst_n) !(close_end && frame_end);
+  endproperty
+  a_two_ends :
+  assert property (p_two_ends)
+  else $error("two frames end in one beat");
 
   property p_alloc_sequence;
     @(posedge clk) disable iff (!rst_n)
@@ -678,7 +804,10 @@ module af_frame_parser
   else $error("cause reported for a frame other than the current one");
 
   property p_frame_room;
-    @(posedge clk) disable iff (!rst_n) open_q |-> (room_q == max_frame_q - count_q);
+    @(posedge clk) disable iff (!rst_n)
+      open_q |-> ((room_q == max_frame_q - count_q) && (room_lanes_q == lanes_below(
+        room_q
+    )));
   endproperty
   a_frame_room :
   assert property (p_frame_room)
@@ -701,6 +830,23 @@ module af_frame_parser
   a_beat_aligned :
   assert property (p_beat_aligned)
   else $error("beat starts off a 4-byte boundary of the frame");
+
+  property p_len_here;
+    @(posedge clk) disable iff (!rst_n) len_here == (udp_on && (udp_here[3] || udp_before_q[3]));
+  endproperty
+  a_len_here :
+  assert property (p_len_here)
+  else $error("UDP length flag differs from the one of this beat's header view");
+
+  // the registered UDP lanes follow the header end of an open frame
+  for (genvar c = 0; c < 4; c++) begin : g_udp_lanes
+    a_udp_lanes :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (act && !sof) |-> ((udp_lanes_q[c] == lane_hot(
+        end_rel + hdr_pos_t'(c + 2)
+    )) && (udp_before_q[c] == (end_rel < -hdr_pos_t'(c + 2)))))
+    else $error("UDP header lanes out of step with the header end");
+  end
 
   property p_count_limit;
     @(posedge clk) disable iff (!rst_n) open_q |-> (count_q <= max_frame_q);

@@ -16,6 +16,7 @@ module af_ipv4_csum
     input  logic     [      BEAT_BYTES-1:0]      keep,
     input  logic                                 act,
     input  logic                                 frame_end,
+    input  logic                                 close,
     input  logic                                 sof_raw,
     input  logic     [      BEAT_BYTES-1:0]      sof_at,
     input  logic     [$clog2(BEAT_BYTES):0]      nbytes,
@@ -120,7 +121,8 @@ module af_ipv4_csum
     folds = (folds_at & tag_hot) != '0;
   end
 
-  // running sum and bounds, cleared at the frame end
+  // Running sum and bounds, cleared at the frame end. A close beat adds the old frame's bounds
+  // and sum, but the new frame has no header byte in it yet, so its sum starts from zero.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       csum_q <= '0;
@@ -130,6 +132,9 @@ module af_ipv4_csum
       csum_q <= csum_sum;
       hdr_from_q <= hdr_from;
       hdr_to_q <= hdr_to;
+      if (close) begin
+        csum_q <= '0;
+      end
       if (frame_end) begin
         csum_q <= '0;
         hdr_from_q <= '0;

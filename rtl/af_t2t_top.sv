@@ -282,7 +282,10 @@ module af_t2t_top
   af_rx_live_t live;
   af_walk_t walk;
 
-  af_frame_parser u_frame_parser (
+  // two walk steps in every build, because the mode is chosen at run time
+  af_frame_parser #(
+      .WALK_STEPS(2)
+  ) u_frame_parser (
       .clk          (clk),
       .rst_n        (rst_sync_n),
       .cfg          (cfg),

@@ -14,44 +14,54 @@ module tb_parser_feed;
   af_rx_live_t live;
   af_walk_t walk;
   af_events_t ev_parser;
+  af_events_t ev_parser_second;
   af_events_t ev_feed;
+  af_events_t ev_feed_second;
   logic cnt_clear;
   af_vbc_t vbc;
   af_lookup_t lookup;
   logic [NUM_CHANNELS-1:0][31:0] seq_expected;
   logic [NUM_CHANNELS-1:0] seq_valid;
 
+  // 16-byte beats as in 40GBASE-R, or 8-byte beats with the walk of either width
 `ifdef PF_BEAT16
+  localparam int unsigned BEAT_WIDTH = 16;
+  localparam int unsigned WALK_STEPS = 2;
+`elsif PF_WALK2
+  localparam int unsigned BEAT_WIDTH = 8;
   localparam int unsigned WALK_STEPS = 2;
 `else
+  localparam int unsigned BEAT_WIDTH = 8;
   localparam int unsigned WALK_STEPS = 1;
 `endif
 
   af_frame_parser #(
       .WALK_STEPS(WALK_STEPS)
   ) u_parser (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .cfg      (cfg),
-      .beat     (beat),
-      .pbeat    (pbeat),
-      .parse_evt(parse_evt),
-      .live     (live),
-      .walk     (walk),
-      .events   (ev_parser)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg          (cfg),
+      .beat         (beat),
+      .pbeat        (pbeat),
+      .parse_evt    (parse_evt),
+      .live         (live),
+      .walk         (walk),
+      .events       (ev_parser),
+      .events_second(ev_parser_second)
   );
 
   af_feed_framer u_framer (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cfg         (cfg),
-      .cnt_clear   (cnt_clear),
-      .walk        (walk),
-      .vbc         (vbc),
-      .lookup      (lookup),
-      .seq_expected(seq_expected),
-      .seq_valid   (seq_valid),
-      .events      (ev_feed)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg          (cfg),
+      .cnt_clear    (cnt_clear),
+      .walk         (walk),
+      .vbc          (vbc),
+      .lookup       (lookup),
+      .seq_expected (seq_expected),
+      .seq_valid    (seq_valid),
+      .events       (ev_feed),
+      .events_second(ev_feed_second)
   );
 
   initial clk = 1'b0;
@@ -83,6 +93,13 @@ module tb_parser_feed;
   // ---------------------------------------------------------------------------------------------
   // frames in flight
 
+  // how the stream driver ends a frame: terminate, the next frame's start, or an idle block
+  typedef enum int {
+    END_TERM,
+    END_START,
+    END_CTRL
+  } end_e;
+
   class tb_frame;
     bytes_t bytes;
     bit pcs_err;
@@ -96,6 +113,19 @@ module tb_parser_feed;
     bit expect_pass;
     int pbeat_bytes;
     int pbeat_ends;
+    // stream driver: lane of the first byte, the end, the data blocks sent before an early end,
+    // an invalid data block, idle blocks before the start and slot choices for directed beats
+    int sof_lane;
+    end_e end_kind = END_TERM;
+    int cut_blocks = -1;
+    int bad_block = -1;
+    int idles;
+    bit start_slot0;
+    bit first_slot0;
+    bit end_slot0;
+    bit end_in_close;
+    int live_kept;
+    bit live_closed;
   endclass
 
   tb_frame frames[$];
@@ -373,6 +403,27 @@ module tb_parser_feed;
     if ($urandom_range(0, 99) < gap_percent) idle_cycles($urandom_range(1, 3));
   endtask
 
+  // the model's verdict on a frame in the order of sending, with its lookups and counts
+  function automatic void register_frame(tb_frame f, int err_at);
+    f.index = frames_sent;
+    f.res = model.evaluate(f.bytes, err_at);
+    f.expect_pass = (f.res.causes() == '0) && !f.fcs_bad;
+    frames.push_back(f);
+    frames_sent++;
+    foreach (f.res.lookups[i]) begin
+      lookups_expected.push_back(f.res.lookups[i]);
+      lookup_fid.push_back(f.index % NUM_FIDS);
+      lookup_frame.push_back(f.index);
+    end
+    exp_count[CNT_RX_FRAMES]++;
+    exp_count[CNT_FEED_FRAMES] += f.res.group;
+    exp_count[CNT_FEED_HEADER] += f.res.hdr_event;
+    exp_count[CNT_FEED_SHORT] += f.res.short_event;
+    exp_count[CNT_FEED_TRUNC] += f.res.trunc_event;
+    exp_count[CNT_FEED_OVERRUN] += f.res.overruns;
+    exp_count[CNT_MSG_MATCH] += f.res.lookups.size();
+  endfunction
+
   task automatic send(tb_frame f);
     int n;
     int blocks_first[$];
@@ -389,7 +440,6 @@ module tb_parser_feed;
     bit closed;
 
     n = f.bytes.size();
-    f.index = frames_sent;
     fid = frames_sent % NUM_FIDS;
 
     // blocks: the first starts at lane sof_idx mod 8, a terminate carries 0 to 7 bytes
@@ -438,22 +488,7 @@ module tb_parser_feed;
       end
     end
 
-    f.res = model.evaluate(f.bytes, err_at);
-    f.expect_pass = (f.res.causes() == '0) && !f.fcs_bad;
-    frames.push_back(f);
-    frames_sent++;
-    foreach (f.res.lookups[i]) begin
-      lookups_expected.push_back(f.res.lookups[i]);
-      lookup_fid.push_back(fid);
-      lookup_frame.push_back(f.index);
-    end
-    exp_count[CNT_RX_FRAMES]++;
-    exp_count[CNT_FEED_FRAMES] += f.res.group;
-    exp_count[CNT_FEED_HEADER] += f.res.hdr_event;
-    exp_count[CNT_FEED_SHORT] += f.res.short_event;
-    exp_count[CNT_FEED_TRUNC] += f.res.trunc_event;
-    exp_count[CNT_FEED_OVERRUN] += f.res.overruns;
-    exp_count[CNT_MSG_MATCH] += f.res.lookups.size();
+    register_frame(f, err_at);
 
     beats = 0;
     kept = 0;
@@ -528,6 +563,280 @@ module tb_parser_feed;
     end
   endtask
 
+  // ---------------------------------------------------------------------------------------------
+  // stream driver: the frames of a batch as one block stream, packed one or two blocks to a beat
+  // and marked as the decoder marks them, so one beat can end a frame and open the next
+
+  typedef enum int {
+    BK_IDLE,
+    BK_START,
+    BK_DATA,
+    BK_TERM,
+    BK_CTRL
+  } block_kind_e;
+
+  typedef struct {
+    block_kind_e kind;
+    int frame;
+    int first;
+    int count;
+    int lane;
+    bit bad;
+    bit slot0;
+  } tb_block_t;
+
+  typedef struct {
+    af_beat_t beat;
+    int act_frame;
+    bit act_ends;
+  } tb_beat_t;
+
+  bit pack_dense;
+  int close_beats;
+  int runt_beats;
+  int second_events;
+
+  // data blocks of a frame: the first from its start lane, then whole blocks, then a terminate
+  function automatic int data_blocks(tb_frame f);
+    int n;
+    n = f.bytes.size() - (8 - f.sof_lane);
+    return 1 + n / 8;
+  endfunction
+
+  function automatic void frame_blocks(ref tb_block_t blocks[$], input tb_frame f, input int frame,
+                                       input bit after_close);
+    tb_block_t blk;
+    int pos;
+    int count;
+    int sent;
+    blk = '{kind: BK_IDLE, frame: frame, first: 0, count: 0, lane: 0, bad: 0, slot0: 0};
+    if (!after_close) begin
+      repeat (f.idles) blocks.push_back(blk);
+    end
+    blk.kind  = BK_START;
+    blk.slot0 = f.start_slot0;
+    blocks.push_back(blk);
+
+    count = data_blocks(f);
+    sent  = (f.end_kind == END_TERM) ? count : f.cut_blocks;
+    pos   = 0;
+    for (int d = 0; d < sent; d++) begin
+      blk.kind  = BK_DATA;
+      blk.first = pos;
+      blk.lane  = (d == 0) ? f.sof_lane : 0;
+      blk.count = 8 - blk.lane;
+      blk.bad   = d == f.bad_block;
+      blk.slot0 = (d == 0) && f.first_slot0;
+      blocks.push_back(blk);
+      pos += blk.count;
+    end
+    blk.bad   = 0;
+    blk.lane  = 0;
+    blk.first = pos;
+    blk.slot0 = f.end_slot0;
+    if (f.end_kind == END_TERM) begin
+      blk.kind  = BK_TERM;
+      blk.count = f.bytes.size() - pos;
+      blocks.push_back(blk);
+    end else if (f.end_kind == END_CTRL) begin
+      blk.kind  = BK_CTRL;
+      blk.count = 0;
+      blocks.push_back(blk);
+    end
+  endfunction
+
+  // a random end: terminate mostly, else an early end after some data blocks
+  function automatic void random_end(tb_frame f, int early_percent);
+    f.end_kind = END_TERM;
+    if ($urandom_range(0, 99) < early_percent) begin
+      f.end_kind   = ($urandom_range(0, 1) != 0) ? END_START : END_CTRL;
+      f.cut_blocks = $urandom_range(1, data_blocks(f));
+    end
+  endfunction
+
+  // Frames of a batch are sent as one stream. Early ends cut the frame's bytes, and every PCS
+  // mark is placed by the beat it falls in, before the model judges the frame.
+  task automatic send_stream(tb_frame batch[$]);
+    tb_block_t blocks[$];
+    tb_beat_t beats[$];
+    int err_at[$];
+    int kept[$];
+    int open_frame;
+    int pending;
+    bit poison;
+
+    foreach (batch[i]) begin
+      tb_frame f;
+      f = batch[i];
+      if (f.sof_lane == 0 && f.bytes.size() < 8) f.sof_lane = 4;
+      if (f.end_kind == END_START && i == batch.size() - 1) f.end_kind = END_CTRL;
+      if (f.end_kind != END_TERM) begin
+        int count;
+        count = data_blocks(f);
+        if (f.cut_blocks < 1 || f.cut_blocks > count) f.cut_blocks = count;
+        while (f.bytes.size() > (8 - f.sof_lane) + 8 * (f.cut_blocks - 1))
+        void'(f.bytes.pop_back());
+      end
+      if (f.bad_block >= ((f.end_kind == END_TERM) ? data_blocks(f) : f.cut_blocks)) begin
+        f.bad_block = -1;
+      end
+      f.sof_idx = f.sof_lane;
+      frame_blocks(blocks, f, i, i > 0 && batch[i-1].end_kind == END_START);
+      err_at.push_back(-1);
+      kept.push_back(0);
+    end
+    blocks.push_back('{kind: BK_IDLE, frame: -1, first: 0, count: 0, lane: 0, bad: 0,
+                     slot0: 0});
+
+    // pack and mark, slot 0 then slot 1
+    open_frame = -1;
+    pending = -1;
+    poison = 0;
+    for (int i = 0; i < blocks.size();) begin
+      tb_beat_t tb;
+      int used;
+      int end_frame;
+      int end_slot;
+      int sof_slot;
+      int open_before;
+      used = 1;
+      if (BEAT_WIDTH == 16 && i + 1 < blocks.size() && !blocks[i+1].slot0
+          && (pack_dense || $urandom_range(
+              0, 2
+          ) != 0)) begin
+        used = 2;
+      end
+      tb.beat = '0;
+      tb.beat.valid = 1'b1;
+      end_frame = -1;
+      end_slot = -1;
+      sof_slot = -1;
+      open_before = open_frame;
+      for (int slot = 0; slot < used; slot++) begin
+        tb_block_t blk;
+        blk = blocks[i+slot];
+        case (blk.kind)
+          BK_START: begin
+            if (open_frame >= 0) begin
+              end_frame = open_frame;
+              end_slot  = slot;
+              poison    = 1;
+            end
+            open_frame = -1;
+            pending = blk.frame;
+          end
+          BK_DATA: begin
+            if (pending == blk.frame) begin
+              tb.beat.sof = 1'b1;
+              tb.beat.sof_idx = 4'(8 * slot + blk.lane);
+              sof_slot = slot;
+              open_frame = pending;
+              pending = -1;
+              poison = 0;
+            end
+            if (open_frame == blk.frame) begin
+              for (int k = 0; k < blk.count; k++) begin
+                tb.beat.data[8*slot+blk.lane+k] = batch[blk.frame].bytes[blk.first+k];
+                tb.beat.keep[8*slot+blk.lane+k] = 1'b1;
+              end
+              if (blk.bad) poison = 1;
+            end
+          end
+          BK_TERM: begin
+            if (open_frame == blk.frame) begin
+              for (int k = 0; k < blk.count; k++) begin
+                tb.beat.data[8*slot+k] = batch[blk.frame].bytes[blk.first+k];
+                tb.beat.keep[8*slot+k] = 1'b1;
+              end
+              end_frame = open_frame;
+              end_slot  = slot;
+            end
+            open_frame = -1;
+            pending = -1;
+          end
+          BK_CTRL: begin
+            if (open_frame >= 0) begin
+              end_frame = open_frame;
+              end_slot  = slot;
+              poison    = 1;
+            end
+            open_frame = -1;
+            pending = -1;
+          end
+          default: pending = -1;
+        endcase
+      end
+      tb.beat.close = (end_slot == 0) && (sof_slot == 1);
+      tb.beat.eof   = (end_frame >= 0) && !tb.beat.close;
+      tb.beat.err   = ((open_frame >= 0) || (end_frame >= 0)) && poison;
+      for (int k = 0; k < 16; k++) begin
+        if (k >= BEAT_WIDTH && tb.beat.keep[k]) $fatal(1, "bytes past the beat width");
+      end
+
+      // the frame that owns the beat's bytes and its error mark, as the parser sees it
+      tb.act_frame = tb.beat.sof ? open_frame : open_before;
+      if (tb.beat.sof && tb.beat.eof) tb.act_frame = end_frame;
+      tb.act_ends = tb.beat.eof && (tb.act_frame == end_frame);
+      if (tb.beat.close) begin
+        batch[end_frame].end_in_close = 1;
+        close_beats++;
+        if (err_at[end_frame] < 0) err_at[end_frame] = kept[end_frame];
+      end
+      if (tb.beat.sof && tb.beat.eof) runt_beats++;
+      if (tb.act_frame >= 0) begin
+        if (tb.beat.err && err_at[tb.act_frame] < 0) err_at[tb.act_frame] = kept[tb.act_frame];
+        kept[tb.act_frame] += $countones(tb.beat.keep);
+      end
+      if (tb.beat.valid && tb.beat.keep == '0 && !tb.beat.sof && !tb.beat.eof) begin
+        tb.act_frame = -1;
+      end
+      beats.push_back(tb);
+      i += used;
+    end
+
+    foreach (batch[i]) register_frame(batch[i], err_at[i]);
+
+    foreach (beats[i]) begin
+      tb_beat_t  tb;
+      live_exp_t e;
+      tb = beats[i];
+      @(posedge clk);
+      tb.beat.stamp = 16'(cycle);
+      beat <= tb.beat;
+      e.check = 1'b0;
+      if (tb.act_frame >= 0 && !batch[tb.act_frame].live_closed) begin
+        tb_frame f;
+        int kept_before;
+        f = batch[tb.act_frame];
+        for (int k = 0; k < BEAT_BYTES; k++) begin
+          if (tb.beat.keep[k]) f.stamp_of.push_back(int'(tb.beat.stamp));
+        end
+        kept_before = f.live_kept;
+        f.live_kept += $countones(tb.beat.keep);
+        e.check = 1'b1;
+        e.fid   = f.index % NUM_FIDS;
+        if (tb.act_ends || f.live_kept > int'(cfg.max_frame)) begin
+          f.live_closed = 1;
+          e.open = 0;
+          e.known = 0;
+          e.remain = 0;
+        end else begin
+          e.open   = 1;
+          e.known  = f.res.ipv4 && kept_before >= f.res.known_from;
+          e.remain = e.known ? f.res.remain_after(f.live_kept) : 0;
+        end
+      end else if (tb.act_frame >= 0) begin
+        tb_frame f;
+        f = batch[tb.act_frame];
+        for (int k = 0; k < BEAT_BYTES; k++) begin
+          if (tb.beat.keep[k]) f.stamp_of.push_back(int'(tb.beat.stamp));
+        end
+      end
+      live_now <= e;
+      gap();
+    end
+  endtask
+
   always @(posedge clk) live_q <= live_now;
 
   always @(negedge clk) begin
@@ -560,6 +869,15 @@ module tb_parser_feed;
   } verdict_t;
 
   verdict_t verdicts[$];
+  int dones;
+
+  task automatic tagged_end(tb_frame f);
+    f.pbeat_ends++;
+    if (f.pbeat_bytes != f.res.kept) begin
+      fail($sformatf(
+           "frame %0d tagged with %0d bytes, expected %0d", f.index, f.pbeat_bytes, f.res.kept));
+    end
+  endtask
 
   always @(negedge clk) begin
     if (rst_n) begin
@@ -570,7 +888,19 @@ module tb_parser_feed;
         if (allocs >= frames.size()) fail("alloc without a frame");
         allocs++;
       end
+
       // tagged beats: the frame's kept bytes, one end, and the error mark on a giant's close
+      if (pbeat.beat.valid && pbeat.beat.close) begin
+        if (pbeat.beat.eof || !pbeat.beat.sof) fail("close without a start or with an end");
+        if (allocs < 2) begin
+          fail("close before two allocs");
+        end else begin
+          if (int'(pbeat.close_fid) != (allocs - 2) % NUM_FIDS) begin
+            fail($sformatf("close fid %0d", pbeat.close_fid));
+          end
+          tagged_end(frames[allocs-2]);
+        end
+      end
       if (pbeat.beat.valid && (pbeat.beat.keep != '0 || pbeat.beat.eof)) begin
         if (allocs == 0) begin
           fail("frame bytes before any alloc");
@@ -582,61 +912,59 @@ module tb_parser_feed;
             fail($sformatf("frame %0d has tagged bytes after its end", f.index));
           foreach (pbeat.beat.keep[k]) f.pbeat_bytes += pbeat.beat.keep[k];
           if (pbeat.beat.eof) begin
-            f.pbeat_ends++;
-            if (f.pbeat_bytes != f.res.kept) begin
-              fail($sformatf(
-                   "frame %0d tagged with %0d bytes, expected %0d",
-                   f.index,
-                   f.pbeat_bytes,
-                   f.res.kept
-                   ));
-            end
+            tagged_end(f);
             if (f.res.giant && !pbeat.beat.err) fail("giant closed without an error mark");
           end
         end
       end
 
-      if (parse_evt.bad || parse_evt.done) begin
-        tb_frame f;
+      // a bad event belongs to the newest frame, and done events come in frame order
+      if (parse_evt.bad) begin
         if (allocs == 0) begin
           fail("cause before any alloc");
         end else begin
+          tb_frame f;
           f = frames[allocs-1];
-          if (parse_evt.bad) begin
-            if (int'(parse_evt.bad_id) != f.index % NUM_FIDS) fail("bad id");
-            if (parse_evt.bad_cause == '0) fail("bad without a cause");
-            if ((parse_evt.bad_cause & ~f.res.causes()) != '0) begin
-              fail($sformatf(
-                   "frame %0d bad cause %b, model %b", f.index, parse_evt.bad_cause, f.res.causes()
-                   ));
-            end
-            f.bad_union |= parse_evt.bad_cause;
+          if (int'(parse_evt.bad_id) != f.index % NUM_FIDS) fail("bad id");
+          if (parse_evt.bad_cause == '0) fail("bad without a cause");
+          if ((parse_evt.bad_cause & ~f.res.causes()) != '0) begin
+            fail($sformatf(
+                 "frame %0d bad cause %b, model %b", f.index, parse_evt.bad_cause, f.res.causes()));
           end
-          if (parse_evt.done) begin
-            verdict_t v;
-            if (int'(parse_evt.done_id) != f.index % NUM_FIDS) fail("done id");
-            if (f.done_seen) fail($sformatf("frame %0d done twice", f.index));
-            f.done_seen = 1;
-            if (parse_evt.done_cause != f.res.causes()) begin
-              fail(
-                  $sformatf(
-                  "frame %0d done cause %b, model %b", f.index, parse_evt.done_cause, f.res.causes()
-                  ));
-            end
-            if (f.bad_union != parse_evt.done_cause) begin
-              fail($sformatf(
-                   "frame %0d bad causes %b, done causes %b",
-                   f.index,
-                   f.bad_union,
-                   parse_evt.done_cause
-                   ));
-            end
-            v.due   = cycle + VERDICT_DELAY;
-            v.fid   = f.index % NUM_FIDS;
-            v.pass  = f.expect_pass;
-            v.index = f.index;
-            verdicts.push_back(v);
+          f.bad_union |= parse_evt.bad_cause;
+        end
+      end
+      if (parse_evt.done) begin
+        if (dones >= allocs) begin
+          fail("done before its alloc");
+        end else begin
+          tb_frame  f;
+          verdict_t v;
+          f = frames[dones];
+          dones++;
+          if (int'(parse_evt.done_id) != f.index % NUM_FIDS) fail("done id");
+          if (f.done_seen) fail($sformatf("frame %0d done twice", f.index));
+          f.done_seen = 1;
+          if (parse_evt.done_cause != f.res.causes()) begin
+            fail($sformatf(
+                 "frame %0d done cause %b, model %b", f.index, parse_evt.done_cause, f.res.causes()
+                 ));
           end
+          // a frame ended by a close reports its last causes with its done event only
+          if ((f.bad_union & ~parse_evt.done_cause) != '0
+              || (!f.end_in_close && f.bad_union != parse_evt.done_cause)) begin
+            fail($sformatf(
+                 "frame %0d bad causes %b, done causes %b",
+                 f.index,
+                 f.bad_union,
+                 parse_evt.done_cause
+                 ));
+          end
+          v.due   = cycle + VERDICT_DELAY;
+          v.fid   = f.index % NUM_FIDS;
+          v.pass  = f.expect_pass;
+          v.index = f.index;
+          verdicts.push_back(v);
         end
       end
 
@@ -675,7 +1003,10 @@ module tb_parser_feed;
         end
       end
 
-      for (int c = 0; c < NUM_COUNTERS; c++) ev_count[c] += ev_parser[c] + ev_feed[c];
+      for (int c = 0; c < NUM_COUNTERS; c++) begin
+        ev_count[c] += ev_parser[c] + ev_parser_second[c] + ev_feed[c] + ev_feed_second[c];
+      end
+      second_events += $countones(ev_parser_second) + $countones(ev_feed_second);
     end
   end
 
@@ -1092,12 +1423,296 @@ module tb_parser_feed;
   endtask
 
   // ---------------------------------------------------------------------------------------------
+  // stream cases
+
+  function automatic tb_frame payload_frame(int channel, bytes_t messages, int count);
+    tb_frame f;
+    bytes_t payload;
+    l2_opt_t l2;
+    int g;
+    g = enabled_group();
+    feed_header(payload, channel, count, 32'(seq_next[channel]));
+    seq_next[channel] += count;
+    foreach (messages[i]) payload.push_back(messages[i]);
+    l2.tags = 0;
+    l2.ether_type = 16'h0800;
+    l2.pre_tag_pad = 0;
+    l2.extra = 0;
+    f = new();
+    f.bytes = make_frame(l2, make_ipv4(ip_default(cfg.group_addr[g]),
+                                       make_udp(int'(cfg.group_port[g]), payload, 0)));
+    return f;
+  endfunction
+
+  function automatic tb_frame tiny_frame(int length, int lane);
+    tb_frame f;
+    f = new();
+    put_random(f.bytes, length);
+    if (length >= 14) begin
+      f.bytes[12] = 8'h08;
+      f.bytes[13] = 8'h00;
+    end
+    f.sof_lane = lane;
+    return f;
+  endfunction
+
+  task automatic check_seen(string what, int count);
+    if (count == 0) fail($sformatf("no %s in the stream", what));
+  endtask
+
+  task automatic run_boundary();
+    recipe_t r;
+    tb_frame batch[$];
+    tb_frame f;
+    pack_dense = 1;
+
+    // a start in slot 0 closes the open frame, and the next opens in slot 1 at byte 8 or 12
+    for (int lane = 0; lane <= 4; lane += 4) begin
+      for (int cut = 0; cut < 6; cut++) begin
+        r = recipe_default();
+        r.channel = 7;
+        r.messages = 3;
+        r.tags = cut % 3;
+        // a wrong UDP length known before the close stays with the old frame
+        r.udp_delta = (cut == 5) ? 2 : 0;
+        f = feed_frame(r);
+        f.sof_lane = 4 * (cut % 2);
+        f.end_kind = END_START;
+        case (cut)
+          0: f.cut_blocks = 1;
+          1: f.cut_blocks = 3;
+          2: f.cut_blocks = 5;
+          3: f.cut_blocks = data_blocks(f) - 1;
+          4: f.cut_blocks = data_blocks(f);
+          default: f.cut_blocks = 7;
+        endcase
+        batch = {f};
+        f = feed_frame(r);
+        f.sof_lane = lane;
+        f.start_slot0 = 1;
+        // the error mark of a close beat belongs to the new frame
+        f.bad_block = (cut == 1) ? 0 : -1;
+        batch.push_back(f);
+        send_stream(batch);
+      end
+
+      // a close just short of the maximum, where the new frame must not be cut
+      f = raw_frame(int'(cfg.max_frame) + 30, 16'h86DD, 0);
+      f.sof_lane = 4 - lane;
+      f.end_kind = END_START;
+      f.cut_blocks = (int'(cfg.max_frame) - (4 + lane)) / 8 + 1;
+      batch = {f};
+      f = feed_frame(recipe_default());
+      f.sof_lane = lane;
+      f.start_slot0 = 1;
+      batch.push_back(f);
+      send_stream(batch);
+
+      // the close of a giant that was already cut ends nothing more
+      f = raw_frame(int'(cfg.max_frame) + 30, 16'h0800, 0);
+      f.sof_lane = lane;
+      f.end_kind = END_START;
+      f.cut_blocks = data_blocks(f);
+      batch = {f};
+      f = feed_frame(recipe_default());
+      f.sof_lane = 4 - lane;
+      f.start_slot0 = 1;
+      batch.push_back(f);
+      send_stream(batch);
+    end
+
+    // one frame of up to 15 bytes opens and ends in a beat, closed by a terminate or a control
+    // block, then the next frame starts in the next beat
+    batch = {};
+    for (int lane = 0; lane <= 4; lane += 4) begin
+      for (int length = 8 - lane; length <= 15 - lane; length++) begin
+        f = tiny_frame(length, lane);
+        f.first_slot0 = 1;
+        if (length % 3 == 0) begin
+          f.end_kind   = END_CTRL;
+          f.cut_blocks = 1;
+        end
+        if (length % 4 == 1) f.bad_block = 0;
+        batch.push_back(f);
+      end
+    end
+    send_stream(batch);
+
+    // a terminate in slot 0 and the next start in slot 1, the next frame's bytes a beat later
+    batch = {};
+    for (int i = 0; i < 8; i++) begin
+      r = recipe_default();
+      r.channel = 7;
+      r.messages = $urandom_range(0, 4);
+      f = feed_frame(r);
+      f.sof_lane = 4 * (i % 2);
+      f.end_slot0 = 1;
+      batch.push_back(f);
+    end
+    send_stream(batch);
+
+    // back-to-back close beats: every frame is one block closed by the next start
+    batch = {};
+    for (int i = 0; i < 24; i++) begin
+      f = tiny_frame((i % 3 == 0) ? 8 : 4, (i % 3 == 0) ? 0 : 4);
+      f.end_kind = END_START;
+      f.cut_blocks = 1;
+      if (i % 5 == 2) f.bad_block = 0;
+      batch.push_back(f);
+    end
+    send_stream(batch);
+
+    // short frames back to back with every end and no idle block between
+    batch = {};
+    for (int i = 0; i < 60; i++) begin
+      f = tiny_frame($urandom_range(4, 40), 4 * $urandom_range(0, 1));
+      random_end(f, 40);
+      f.start_slot0 = $urandom_range(0, 3) == 0;
+      f.first_slot0 = $urandom_range(0, 3) == 0;
+      batch.push_back(f);
+    end
+    send_stream(batch);
+
+    // back-to-back 64-byte frames at 16 bytes per beat
+    batch = {};
+    for (int i = 0; i < 32; i++) begin
+      r = recipe_default();
+      r.channel = 8;
+      r.messages = 0;
+      f = feed_frame(r);
+      if (f.bytes.size() != 64) fail($sformatf("short feed frame is %0d bytes", f.bytes.size()));
+      f.sof_lane = 4 * $urandom_range(0, 1);
+      batch.push_back(f);
+    end
+    send_stream(batch);
+
+    // 8-byte messages back to back: two matched types that overrun can share a beat, and a
+    // trigger message among them is still looked up
+    for (int shift = 0; shift < 8; shift++) begin
+      bytes_t messages;
+      int count;
+      int m;
+      m = enabled_template();
+      count = 0;
+      for (int i = 0; i < shift; i++) begin
+        put_message(messages, 8, idle_type(), -1);
+        count++;
+      end
+      for (int i = 0; i < 12; i++) begin
+        put_message(messages, 8, cfg.msg_type[m], m);
+        count++;
+      end
+      put_message(messages, fields_end(m) + shift, cfg.msg_type[m], m);
+      count++;
+      for (int i = 0; i < 6; i++) begin
+        put_message(messages, 8, (i % 2 == 0) ? cfg.msg_type[m] : idle_type(),
+                    (i % 2 == 0) ? m : -1);
+        count++;
+      end
+      f = payload_frame(9, messages, count);
+      f.sof_lane = 4 * (shift % 2);
+      f.start_slot0 = shift >= 4;
+      batch = {f};
+      send_stream(batch);
+    end
+
+    // giants and runts at every start lane and packing
+    pack_dense = 0;
+    for (int extra = -1; extra <= 9; extra++) begin
+      for (int lane = 0; lane <= 4; lane += 4) begin
+        f = raw_frame(int'(cfg.max_frame) - 18 + extra, 16'h86DD, 0);
+        f.sof_lane = lane;
+        f.start_slot0 = extra % 2 == 0;
+        batch = {f};
+        send_stream(batch);
+      end
+    end
+    r = recipe_default();
+    r.messages = 200;
+    f = feed_frame(r);
+    f.sof_lane = 4;
+    batch = {f};
+    send_stream(batch);
+    batch = {};
+    for (int length = 4; length <= 64; length++) begin
+      f = runt_frame(length);
+      f.sof_lane = (length < 8) ? 4 : 4 * $urandom_range(0, 1);
+      f.start_slot0 = $urandom_range(0, 1);
+      f.first_slot0 = $urandom_range(0, 1);
+      batch.push_back(f);
+    end
+    send_stream(batch);
+
+    idle_cycles(20);
+    if (BEAT_WIDTH == 16) begin
+      check_seen("close beat", close_beats);
+      check_seen("beat with a whole frame", runt_beats);
+      check_seen("second event of a kind in a cycle", second_events);
+    end
+  endtask
+
+  // random frames in streams of one to six, with early ends, invalid blocks and every packing
+  task automatic run_stream(int count);
+    int sent;
+    sent = 0;
+    pack_dense = 0;
+    while (sent < count) begin
+      tb_frame batch[$];
+      int size;
+      size = $urandom_range(1, 6);
+      for (int i = 0; i < size; i++) begin
+        int pick;
+        tb_frame f;
+        pick = $urandom_range(0, 99);
+        if (pick < 75) begin
+          f = feed_frame(random_recipe());
+        end else if (pick < 80) begin
+          f = raw_frame($urandom_range(20, 200), 16'h86DD, $urandom_range(0, 2));
+        end else if (pick < 83) begin
+          f = raw_frame(int'(cfg.max_frame) - 18 + int'($urandom_range(0, 12)) - 4, 16'h86DD, 0);
+        end else if (pick < 90) begin
+          f = runt_frame($urandom_range(4, 63));
+        end else begin
+          recipe_t r;
+          r = random_recipe();
+          r.messages = 20 + $urandom_range(0, 40);
+          r.min_length = 8;
+          f = feed_frame(r);
+        end
+        f.sof_lane = 4 * $urandom_range(0, 1);
+        random_end(f, 25);
+        if (f.pcs_err || $urandom_range(0, 49) == 0) begin
+          f.bad_block = $urandom_range(0, data_blocks(f) - 1);
+        end
+        f.idles = ($urandom_range(0, 2) == 0) ? 0 : $urandom_range(1, 3);
+        f.start_slot0 = $urandom_range(0, (i > 0 && batch[i-1].end_kind == END_START) ? 1 : 4) == 0;
+        f.first_slot0 = $urandom_range(0, 4) == 0;
+        f.end_slot0 = $urandom_range(0, 4) == 0;
+        batch.push_back(f);
+      end
+      send_stream(batch);
+      sent += size;
+      gap();
+    end
+    idle_cycles(20);
+    if (BEAT_WIDTH == 16) begin
+      check_seen("close beat", close_beats);
+      check_seen("beat with a whole frame", runt_beats);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
 
   initial begin
     int count;
     errors = 0;
     cycle = 0;
     allocs = 0;
+    dones = 0;
+    close_beats = 0;
+    runt_beats = 0;
+    second_events = 0;
+    pack_dense = 0;
     frames_sent = 0;
     model = new();
     foreach (ev_count[c]) begin
@@ -1108,7 +1723,7 @@ module tb_parser_feed;
     if (!$value$plusargs("test=%s", test_name)) test_name = "directed";
     if (!$value$plusargs("variant=%d", variant)) variant = 0;
     if (!$value$plusargs("frames=%d", count)) count = 300;
-    beat_bytes = (WALK_STEPS == 2) ? 16 : 8;
+    beat_bytes = BEAT_WIDTH;
     gap_percent = (variant == 2) ? 40 : 10;
     cycle_limit = 400000;
 
@@ -1130,7 +1745,10 @@ module tb_parser_feed;
     repeat (2) @(posedge clk);
 
     if (test_name == "directed") run_directed();
-    else run_random(count);
+    else if (test_name == "boundary") run_boundary();
+    else if (test_name == "stream") run_stream(count);
+    else if (test_name == "random") run_random(count);
+    else fail($sformatf("unknown test %s", test_name));
 
     idle_cycles(40);
     if (lookups_expected.size() != 0)
@@ -1174,6 +1792,8 @@ module tb_parser_feed;
       $display("tb_parser_feed: header %0d short %0d trunc %0d overrun %0d gap %0d dup %0d",
                ev_count[CNT_FEED_HEADER], ev_count[CNT_FEED_SHORT], ev_count[CNT_FEED_TRUNC],
                ev_count[CNT_FEED_OVERRUN], ev_count[CNT_SEQ_GAP], ev_count[CNT_SEQ_DUP]);
+      $display("tb_parser_feed: close beats %0d whole-frame beats %0d second events %0d",
+               close_beats, runt_beats, second_events);
       $display("tb_parser_feed: causes pcs %0d ip %0d length %0d runt %0d giant %0d udp %0d",
                cause_frames[6], cause_frames[4], cause_frames[3], cause_frames[2], cause_frames[1],
                cause_frames[0]);

@@ -6,7 +6,8 @@ PF_SOURCES := rtl/af_pkg.sv rtl/af_feed_walk.sv rtl/af_hdr_capture.sv rtl/af_ipv
 PF_SEED ?= 1
 
 .PHONY: test-parser-directed test-parser-random-1 test-parser-random-2 test-parser-random-3 \
-  test-parser-random-40g
+  test-parser-random-40g test-parser-directed-walk2 test-parser-random-walk2 test-parser-stream-10g \
+  test-parser-boundary-40g test-parser-stream-40g test-parser-stream-40g-short
 
 $(PF_BUILD)/tb.f: $(PF_SOURCES)
 	mkdir -p $(PF_BUILD)
@@ -30,6 +31,26 @@ test-parser-random-3: $(PF_BUILD)/tb.f
 
 test-parser-random-40g: $(PF_BUILD)/tb.f
 	$(call pf_run,random-40g,$(shell expr $(PF_SEED) + 3),af_feed_framer,$(call sim_plusarg,test=random) $(call sim_plusarg,variant=3) $(call sim_plusarg,frames=300) $(call sim_define,PF_BEAT16))
+
+# 8-byte beats with the two-step walk that the top builds
+test-parser-directed-walk2: $(PF_BUILD)/tb.f
+	$(call pf_run,directed-walk2,$(PF_SEED),af_frame_parser,$(call sim_plusarg,test=directed) $(call sim_define,PF_WALK2))
+
+test-parser-random-walk2: $(PF_BUILD)/tb.f
+	$(call pf_run,random-walk2,$(shell expr $(PF_SEED) + 4),af_feed_framer,$(call sim_plusarg,test=random) $(call sim_plusarg,variant=0) $(call sim_plusarg,frames=400) $(call sim_define,PF_WALK2))
+
+test-parser-stream-10g: $(PF_BUILD)/tb.f
+	$(call pf_run,stream-10g,$(shell expr $(PF_SEED) + 5),af_frame_parser,$(call sim_plusarg,test=stream) $(call sim_plusarg,variant=0) $(call sim_plusarg,frames=400) $(call sim_define,PF_WALK2))
+
+# 16-byte beats with two frame boundaries
+test-parser-boundary-40g: $(PF_BUILD)/tb.f
+	$(call pf_run,boundary-40g,$(PF_SEED),af_frame_parser,$(call sim_plusarg,test=boundary) $(call sim_plusarg,variant=0) $(call sim_define,PF_BEAT16))
+
+test-parser-stream-40g: $(PF_BUILD)/tb.f
+	$(call pf_run,stream-40g,$(shell expr $(PF_SEED) + 6),af_feed_framer,$(call sim_plusarg,test=stream) $(call sim_plusarg,variant=2) $(call sim_plusarg,frames=500) $(call sim_define,PF_BEAT16))
+
+test-parser-stream-40g-short: $(PF_BUILD)/tb.f
+	$(call pf_run,stream-40g-short,$(shell expr $(PF_SEED) + 7),af_frame_parser,$(call sim_plusarg,test=stream) $(call sim_plusarg,variant=1) $(call sim_plusarg,frames=500) $(call sim_define,PF_BEAT16))
 
 # every parser and feed framer test, the target their mutants run against
 .PHONY: test-parser
