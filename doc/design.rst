@@ -549,11 +549,12 @@ block. The next frame can be chosen in the cycle the FCS and terminate go in, so
 follows the gap's last idle at once, and back-to-back frames of 60 bytes keep up with the line
 rate. Host frames follow each other like orders.
 
-In 10GBASE-R and 25GBASE-R the output stage takes one block per request, and the framer keeps the
-timing it had with a one-block stream. The FCS and terminate go in three cycles after the last
-line, the next frame is chosen only once the gap's idles are in the stream, and a host frame only
-once the stream has drained, so an order fired meanwhile does not wait behind it. The guarantee
-above then holds for a taker of at most one block per cycle.
+In 10GBASE-R and 25GBASE-R the output stage takes one block per request, so the framer has no
+need to hurry, and the cycle it becomes free decides when the queue starts or cancels the next
+order. The FCS and terminate go in three cycles after the last line, the next frame is chosen
+only once the gap's idles are in the stream, and a host frame only once the stream has drained,
+so an order fired meanwhile does not wait behind it. The guarantee above then holds for a taker
+of at most one block per cycle.
 
 Commit rule and killed orders
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -607,7 +608,7 @@ The packing decisions (admission, fit and line count) are registered before the 
 into lines, which keeps them off the wide multiplexers. A line is written to the buffer three
 cycles after its beat leaves the parser at the earliest.
 
-The copy reads ``MAX_FRAME`` two cycles after the parser. If the register is lowered in between, a
+The copy reads ``MAX_FRAME`` one cycle after the parser. If the register is lowered in between, a
 frame can outgrow the room reserved for it. The copy then keeps the beats that fit, leaves out the
 rest of the frame and flags it failed.
 
