@@ -1,7 +1,8 @@
-// CRC-32 check of every frame in the beat stream. The first stage masks the frame bytes, shifts
-// them to the top of the beat and folds them into a 32-bit term. The second stage advances the
-// running remainder by the byte count and checks the residue at the frame end. Frame IDs follow the
-// frame starts, 0 after reset.
+// CRC-32 check of every frame in the beat stream, one beat per cycle in a single stage. The frame
+// bytes of the beat are shifted to the top and folded into a 32-bit term, and the running
+// remainder is advanced by the byte count and checked against the residue at the frame end. A
+// beat with close ends the open frame on the remainder it holds and starts the next one, so each
+// frame end gives one result.
 module af_fcs_check
   import af_pkg::*;
 #(
@@ -16,7 +17,6 @@ module af_fcs_check
 
   localparam int unsigned CRC_W = 32;
   localparam int unsigned DATA_W = BEAT_BYTES * 8;
-  localparam int unsigned SHIFT_W = $clog2(BEAT_BYTES);
   localparam int unsigned COUNT_W = $clog2(BEAT_BYTES + 1);
   localparam logic [CRC_W-1:0] CRC_INIT = '1;
   localparam logic [CRC_W-1:0] CRC_RESIDUE = 32'hDEBB20E3;
@@ -69,20 +69,16 @@ module af_fcs_check
   localparam data_matrix_t DATA_ROWS = data_rows();
 
   logic [FID_W-1:0] frame_fid;
-  logic [FID_W-1:0] beat_fid;
+  logic [FID_W-1:0] next_fid;
+  logic start;
+  logic closed;
+  logic ended;
   logic [DATA_W-1:0] frame_bytes;
   logic unused_fields;
-  logic [SHIFT_W-1:0] top_gap;
+  logic [BEAT_BYTES-1:0] last_byte;
   logic [BEAT_BYTES:0] count_select;
   logic [DATA_W-1:0] aligned;
   logic [CRC_W-1:0] data_term;
-
-  logic stage_valid;
-  logic stage_sof;
-  logic stage_eof;
-  logic [FID_W-1:0] stage_fid;
-  logic [BEAT_BYTES:0] stage_count;
-  logic [CRC_W-1:0] stage_term;
 
   logic [CRC_W-1:0] remainder;
   logic [CRC_W-1:0] state_in;
@@ -90,97 +86,95 @@ module af_fcs_check
   logic [CRC_W-1:0] state_advanced;
   logic [CRC_W-1:0] state_next;
 
-  // the PCS error and the stamp are the verdict's business
-  assign unused_fields = ^{beat.err, beat.stamp};
+  // the PCS error, the start index and the stamp are the verdict's and the parser's business
+  assign unused_fields = ^{beat.err, beat.sof_idx, beat.stamp};
 
   // frame IDs, the first frame after reset gets 0
-  assign beat_fid = beat.sof ? frame_fid + 1'b1 : frame_fid;
+  assign next_fid = frame_fid + 1'b1;
+  assign start = beat.valid && beat.sof;
+  assign closed = beat.valid && beat.close;
+  assign ended = beat.valid && beat.eof;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_fid <= '1;
-    end else if (beat.valid && beat.sof) begin
-      frame_fid <= beat_fid;
+    end else if (start) begin
+      frame_fid <= next_fid;
     end
   end
 
-  // frame bytes to the top of the beat
+  // Frame bytes to the top of the beat. The kept bytes are one run, so the shift is selected by
+  // the one-hot position of its last byte rather than by an encoded amount.
+  assign last_byte = beat.keep & ~(beat.keep >> 1);
+
   always_comb begin
     logic [COUNT_W-1:0] byte_count;
-    top_gap = '0;
     byte_count = '0;
     for (int unsigned index = 0; index < BEAT_BYTES; index++) begin
       frame_bytes[8*index+:8] = beat.keep[index] ? beat.data[index] : 8'h00;
-      if (beat.keep[index]) begin
-        top_gap = SHIFT_W'(BEAT_BYTES - 1 - index);
-      end
       byte_count = byte_count + COUNT_W'(beat.keep[index]);
     end
     count_select = '0;
     count_select[byte_count] = 1'b1;
-    aligned = frame_bytes << (8 * top_gap);
+    aligned = '0;
+    for (int unsigned last = 0; last < BEAT_BYTES; last++) begin
+      aligned = aligned | ((frame_bytes << (8 * (BEAT_BYTES - 1 - last)))
+                           & {DATA_W{last_byte[last]}});
+    end
     for (int unsigned target = 0; target < CRC_W; target++) begin
       data_term[target] = ^(aligned & DATA_ROWS[target]);
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stage_valid <= 1'b0;
-      stage_sof   <= 1'b0;
-      stage_eof   <= 1'b0;
-      stage_fid   <= '0;
-      stage_count <= '0;
-      stage_term  <= '0;
-    end else begin
-      stage_valid <= beat.valid;
-      stage_sof   <= beat.valid && beat.sof;
-      stage_eof   <= beat.valid && beat.eof;
-      stage_fid   <= beat_fid;
-      stage_count <= count_select;
-      stage_term  <= data_term;
-    end
-  end
-
   // remainder advanced by the byte count, one product per count
   always_comb begin
-    state_in = stage_sof ? CRC_INIT : remainder;
+    state_in = beat.sof ? CRC_INIT : remainder;
     state_advanced = '0;
     for (int unsigned bytes = 0; bytes <= BEAT_BYTES; bytes++) begin
       for (int unsigned target = 0; target < CRC_W; target++) begin
         advanced[bytes][target] = ^(state_in & ADVANCE_ROWS[bytes][target]);
       end
-      state_advanced = state_advanced | (advanced[bytes] & {CRC_W{stage_count[bytes]}});
+      state_advanced = state_advanced | (advanced[bytes] & {CRC_W{count_select[bytes]}});
     end
-    state_next = state_advanced ^ stage_term;
+    state_next = state_advanced ^ data_term;
   end
 
+  // A closed frame has no bytes in its closing beat, so its check is on the remainder it holds.
+  // The frame that opens in that beat cannot end in it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       remainder <= CRC_INIT;
       fcs_res   <= '0;
     end else begin
-      if (stage_valid) begin
+      if (beat.valid) begin
         remainder <= state_next;
       end
-      fcs_res.valid <= stage_valid && stage_eof;
-      fcs_res.fid   <= stage_fid;
-      fcs_res.ok    <= (state_next == CRC_RESIDUE);
+      fcs_res.valid <= closed || ended;
+      if (beat.close) begin
+        fcs_res.fid <= frame_fid;
+        fcs_res.ok  <= (remainder == CRC_RESIDUE);
+      end else begin
+        fcs_res.fid <= beat.sof ? next_fid : frame_fid;
+        fcs_res.ok  <= (state_next == CRC_RESIDUE);
+      end
     end
   end
 
   // checks
-  a_count_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) stage_valid |-> $onehot(stage_count))
-  else $error("af_fcs_check: byte count select not one-hot");
-
-  a_result_follows_eof :
-  assert property (@(posedge clk) disable iff (!rst_n) (stage_valid && stage_eof) |=> fcs_res.valid)
+  a_result_follows_end :
+  assert property (@(posedge clk) disable iff (!rst_n) (closed || ended) |=> fcs_res.valid)
   else $error("af_fcs_check: frame end without a result");
 
   a_sof_first_byte :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (beat.valid && beat.sof) |-> beat.keep[beat.sof_idx])
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> beat.keep[beat.sof_idx])
   else $error("af_fcs_check: frame start without its first byte");
+
+  a_keep_one_run :
+  assert property (@(posedge clk) disable iff (!rst_n) beat.valid |-> $onehot0(last_byte))
+  else $error("af_fcs_check: frame bytes of the beat not in one run");
+
+  a_close_with_start :
+  assert property (@(posedge clk) disable iff (!rst_n) closed |-> beat.sof && !beat.eof)
+  else $error("af_fcs_check: close without a new frame, or with a frame end");
 
 endmodule

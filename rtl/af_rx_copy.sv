@@ -97,6 +97,8 @@ module af_rx_copy
   logic [BYTE_IDX_W-1:0] first_byte;
   logic [BYTE_COUNT_W-1:0] byte_count;
   logic align_valid;
+  logic align_close;
+  logic [FID_W-1:0] align_close_fid;
   logic align_sof;
   logic align_eof;
   logic [FID_W-1:0] align_fid;
@@ -109,10 +111,10 @@ module af_rx_copy
 
   // pack stage state
   frame_state_e state;
-  logic [LINE_W-1:0] acc;
   logic [BYTE_IDX_W-1:0] fill;
   logic [LEN_W-1:0] frame_len;
   logic [LEN_W-1:0] frame_limit;
+  logic [LEN_W-1:0] frame_left;
   logic [FID_W-1:0] frame_fid;
   logic frame_fail;
   logic frame_cut;
@@ -141,21 +143,33 @@ module af_rx_copy
   logic into_frame;
   logic [LEN_W-1:0] base_len;
   logic [LEN_W-1:0] base_limit;
+  logic [LEN_W-1:0] base_left;
   logic [BYTE_IDX_W-1:0] base_fill;
-  logic [LINE_W-1:0] base_acc;
   logic fits;
   logic take;
-  logic [2*LINE_W-1:0] merged;
   logic [FILL_W-1:0] total;
+  logic [FILL_W-1:0] total_take;
   logic full_line;
   logic [FILL_W-1:0] rem_fill;
-  logic [LINE_W-1:0] rem_data;
   logic eof_own;
   logic eof_flush;
   logic [LEN_W-1:0] frame_len_next;
   logic [1:0] line_valid;
-  line_t [1:0] new_line;
   logic [1:0] new_count;
+
+  // merge stage, one cycle after the pack decisions
+  logic merge_new;
+  logic merge_into;
+  logic merge_take;
+  logic merge_full;
+  logic merge_flush;
+  logic [BYTE_IDX_W-1:0] merge_fill;
+  logic [LINE_W-1:0] merge_data;
+  logic [LINE_W-1:0] acc;
+  logic [LINE_W-1:0] base_acc;
+  logic [2*LINE_W-1:0] merged;
+  logic [LINE_W-1:0] rem_data;
+  line_t [1:0] new_line;
 
   // write queue to the line buffer
   line_t [WQ_DEPTH-1:0] wq;
@@ -208,36 +222,36 @@ module af_rx_copy
   logic drop_event;
   logic unused_inputs;
 
-  assign unused_inputs = ^{cfg, pbeat.beat.err, pbeat.beat.sof_idx, pbeat.beat.stamp};
+  assign unused_inputs = ^{cfg, pbeat.beat.err, pbeat.beat.stamp};
 
-  // align: frame bytes moved down to byte 0, other bytes zero
+  // align: frame bytes moved down to byte 0, other bytes zero; a frame's bytes start at its start
+  // index in its first beat and at byte 0 in every other
   always_comb begin
-    first_byte = '0;
     byte_count = '0;
     for (int unsigned index = 0; index < BEAT_BYTES; index++) begin
       kept_bytes[index] = pbeat.beat.keep[index] ? pbeat.beat.data[index] : 8'd0;
       byte_count = byte_count + BYTE_COUNT_W'(pbeat.beat.keep[index]);
     end
-    for (int index = BEAT_BYTES - 1; index >= 0; index--) begin
-      if (pbeat.beat.keep[index]) begin
-        first_byte = BYTE_IDX_W'(unsigned'(index));
-      end
-    end
+    first_byte = pbeat.beat.sof ? pbeat.beat.sof_idx : '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      align_valid <= 1'b0;
-      align_sof   <= 1'b0;
-      align_eof   <= 1'b0;
-      align_fid   <= '0;
-      align_count <= '0;
+      align_valid     <= 1'b0;
+      align_close     <= 1'b0;
+      align_close_fid <= '0;
+      align_sof       <= 1'b0;
+      align_eof       <= 1'b0;
+      align_fid       <= '0;
+      align_count     <= '0;
     end else begin
-      align_valid <= pbeat.beat.valid;
-      align_sof   <= pbeat.beat.valid && pbeat.beat.sof;
-      align_eof   <= pbeat.beat.valid && pbeat.beat.eof;
-      align_fid   <= pbeat.fid;
-      align_count <= pbeat.beat.valid ? byte_count : '0;
+      align_valid     <= pbeat.beat.valid;
+      align_close     <= pbeat.beat.valid && pbeat.beat.close;
+      align_close_fid <= pbeat.close_fid;
+      align_sof       <= pbeat.beat.valid && pbeat.beat.sof;
+      align_eof       <= pbeat.beat.valid && pbeat.beat.eof;
+      align_fid       <= pbeat.fid;
+      align_count     <= pbeat.beat.valid ? byte_count : '0;
     end
   end
 
@@ -262,28 +276,29 @@ module af_rx_copy
     end
   end
 
-  // admission
-  assign new_frame = align_valid && align_sof;
+  // Admission. A start while a frame is open closes that frame in the same beat, and its last
+  // partial line is flushed ahead of the new frame's bytes.
+  assign new_frame = align_sof;
   assign close_old = new_frame && (state != FRAME_IDLE);
   assign old_flush = close_old && (state == FRAME_OPEN) && (fill != '0);
   assign eof_new = align_eof && !close_old;
   assign admit = new_frame && room_q[old_flush] && (frames_held < HELD_W'(DESC_DEPTH));
   assign drop = new_frame && !admit;
 
-  // packing
+  // Packing decisions. The room left in the frame is held apart from its length, so that the fit
+  // is one compare. The bytes themselves are merged a cycle later from these decisions, to keep
+  // the decision logic off the wide selects of the shifter and the line multiplexers.
   assign into_frame = admit || (!new_frame && align_valid && (state == FRAME_OPEN));
   assign base_len = new_frame ? '0 : frame_len;
   assign base_limit = new_frame ? LEN_W'({need_lines, BYTE_IDX_W'(0)}) : frame_limit;
+  assign base_left = new_frame ? LEN_W'({need_lines, BYTE_IDX_W'(0)}) : frame_left;
   assign base_fill = new_frame ? '0 : fill;
-  assign base_acc = new_frame ? '0 : acc;
-  assign fits = (base_len + LEN_W'(align_count)) <= base_limit;
+  assign fits = LEN_W'(align_count) <= base_left;
   assign take = into_frame && fits && (new_frame || !frame_cut);
-  assign merged = {{LINE_W{1'b0}}, base_acc}
-      | ({{LINE_W{1'b0}}, take ? align_data : {LINE_W{1'b0}}} << (8 * base_fill));
-  assign total = FILL_W'(base_fill) + (take ? FILL_W'(align_count) : '0);
-  assign full_line = total >= LINE_BYTES;
+  assign total_take = FILL_W'(base_fill) + FILL_W'(align_count);
+  assign total = take ? total_take : FILL_W'(base_fill);
+  assign full_line = take && (total_take >= LINE_BYTES);
   assign rem_fill = full_line ? total - LINE_BYTES : total;
-  assign rem_data = full_line ? merged[LINE_W+:LINE_W] : merged[LINE_W-1:0];
   assign eof_own = into_frame && eof_new;
   assign eof_flush = eof_own && (rem_fill != '0);
   assign frame_len_next = base_len + (take ? LEN_W'(align_count) : '0);
@@ -292,16 +307,6 @@ module af_rx_copy
   always_comb begin
     line_valid[0] = old_flush || (take && full_line) || eof_flush;
     line_valid[1] = (old_flush && take && full_line) || (take && full_line && eof_flush);
-    new_line[0].addr = wptr[ADDR_W-1:0];
-    new_line[1].addr = wptr[ADDR_W-1:0] + 1'b1;
-    if (old_flush) begin
-      new_line[0].data = acc;
-    end else if (take && full_line) begin
-      new_line[0].data = merged[LINE_W-1:0];
-    end else begin
-      new_line[0].data = rem_data;
-    end
-    new_line[1].data = old_flush ? merged[LINE_W-1:0] : rem_data;
     new_count = 2'(line_valid[0]) + 2'(line_valid[1]);
   end
 
@@ -355,6 +360,7 @@ module af_rx_copy
       fill        <= '0;
       frame_len   <= '0;
       frame_limit <= '0;
+      frame_left  <= '0;
       frame_fid   <= '0;
       frame_fail  <= 1'b0;
       frame_cut   <= 1'b0;
@@ -386,18 +392,70 @@ module af_rx_copy
         frame_cut  <= 1'b1;
       end
       if (into_frame) begin
-        frame_len <= frame_len_next;
-        fill      <= eof_own ? '0 : BYTE_IDX_W'(rem_fill);
+        frame_len  <= frame_len_next;
+        frame_left <= base_left - (take ? LEN_W'(align_count) : '0);
+        fill       <= eof_own ? '0 : BYTE_IDX_W'(rem_fill);
       end else if (close_old) begin
         fill <= '0;
       end
     end
   end
 
+  // merge stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      merge_new   <= 1'b0;
+      merge_into  <= 1'b0;
+      merge_take  <= 1'b0;
+      merge_full  <= 1'b0;
+      merge_flush <= 1'b0;
+      merge_fill  <= '0;
+    end else begin
+      merge_new   <= new_frame;
+      merge_into  <= into_frame;
+      merge_take  <= take;
+      merge_full  <= full_line;
+      merge_flush <= old_flush;
+      merge_fill  <= base_fill;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (into_frame) begin
+    merge_data <= align_data;
+  end
+
+  assign base_acc = merge_new ? '0 : acc;
+  assign merged   = {{LINE_W{1'b0}}, base_acc} | ({{LINE_W{1'b0}}, merge_data} << (8 * merge_fill));
+
+  always_comb begin
+    if (!merge_take) begin
+      rem_data = base_acc;
+    end else if (merge_full) begin
+      rem_data = merged[LINE_W+:LINE_W];
+    end else begin
+      rem_data = merged[LINE_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (merge_into) begin
       acc <= rem_data;
     end
+  end
+
+  // The lines of the merge stage were counted a cycle earlier, so their count is new_count_q and
+  // their first address is wptr_q.
+  always_comb begin
+    new_line[0].addr = wptr_q[ADDR_W-1:0];
+    new_line[1].addr = wptr_q[ADDR_W-1:0] + 1'b1;
+    if (merge_flush) begin
+      new_line[0].data = acc;
+    end else if (merge_full) begin
+      new_line[0].data = merged[LINE_W-1:0];
+    end else begin
+      new_line[0].data = rem_data;
+    end
+    new_line[1].data = merge_flush ? merged[LINE_W-1:0] : rem_data;
   end
 
   // Write queue: one line a cycle to the buffer, in order. The buffer is written from the queue
@@ -405,7 +463,7 @@ module af_rx_copy
   always_comb begin
     wq_pop = wq_count != '0;
     wq_kept = wq_count - WQ_COUNT_W'(wq_pop);
-    wq_count_next = (WQ_COUNT_W + 1)'(wq_kept) + (WQ_COUNT_W + 1)'(new_count);
+    wq_count_next = (WQ_COUNT_W + 1)'(wq_kept) + (WQ_COUNT_W + 1)'(new_count_q);
     wq_shift[WQ_DEPTH-1:0] = wq;
     wq_shift[WQ_DEPTH] = '0;
     for (int unsigned index = 0; index < WQ_DEPTH; index++) begin
@@ -460,7 +518,8 @@ module af_rx_copy
       .count(end_count)
   );
 
-  assign written_ptr = wptr - PTR_W'(wq_count);
+  // lines of the last cycle (new_count_q) and of the write queue are not written yet
+  assign written_ptr = wptr_q - PTR_W'(wq_count);
   assign end_head_ptr = end_head.end_ptr + PTR_W'(end_head.end_lines);
   assign written_ahead = written_ptr - end_head_ptr;
   assign end_written = !written_ahead[ADDR_W];
@@ -590,6 +649,13 @@ module af_rx_copy
       m_tvalid && m_tlast |-> m_tkeep[0] && (((m_tkeep + 1'b1) & m_tkeep) == '0))
   else $error("af_rx_copy: last keep not contiguous from byte 0");
 
+  // beat format
+  a_keep_from_first :
+  assert property (@(posedge clk) disable iff (!rst_n) pbeat.beat.valid && (pbeat.beat.keep != '0)
+      |-> pbeat.beat.keep[first_byte]
+          && ((pbeat.beat.keep & ~({BEAT_BYTES{1'b1}} << first_byte)) == '0))
+  else $error("af_rx_copy: frame bytes before the start index or the beat start");
+
   // queues and buffer
   a_write_queue :
   assert property (@(posedge clk) disable iff (!rst_n) wq_count_next <= (WQ_COUNT_W + 1)'(WQ_DEPTH))
@@ -625,10 +691,25 @@ module af_rx_copy
 
   a_frame_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (state == FRAME_OPEN) |-> (frame_len <= frame_limit))
+      (state == FRAME_OPEN) |-> (frame_len <= frame_limit)
+                                && (frame_left == frame_limit - frame_len))
   else $error("af_rx_copy: frame past its reserved room");
 
-  // second events of a kind in one cycle
+  // the parser flags every start that closes a frame, with that frame's ID
+  a_close_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n) close_old |-> align_close)
+  else $error("af_rx_copy: open frame closed by a start without close");
+
+  a_close_fid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      close_old && (state == FRAME_OPEN) |-> (align_close_fid == frame_fid))
+  else $error("af_rx_copy: close names another frame than the open one");
+
+  a_close_no_end :
+  assert property (@(posedge clk) disable iff (!rst_n) align_close |-> new_frame && !align_eof)
+  else $error("af_rx_copy: close without a new frame, or with a frame end");
+
+  // One beat starts at most one frame, so admission and drop never count twice in a cycle.
   assign events_second = '0;
 
 endmodule

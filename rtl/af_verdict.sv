@@ -1,7 +1,8 @@
 // Verdict table of the 16 frame IDs. We join the parser's early failures and end of parsing with
 // the FCS results, move each ID from pending to pass or fail once, and broadcast that verdict.
-// The state of every ID is updated in the cycle its verdict is known, while the broadcast carries
-// one ID per cycle and holds back a second verdict that becomes due in the same cycle.
+// The state of every ID is updated in the cycle its verdict is known, and up to two verdicts can
+// become known in one cycle. The broadcast carries one ID per cycle, so a second verdict is held
+// back for a cycle, and verdicts and causes are counted when they become known.
 module af_verdict
   import af_pkg::*;
 #(
@@ -22,9 +23,13 @@ module af_verdict
 );
 
   localparam int unsigned CAUSES = $bits(cause_t);
+  localparam int unsigned KINDS = CAUSES + 2;
+  localparam int unsigned KIND_PASS = CAUSES;
+  localparam int unsigned KIND_FAIL = CAUSES + 1;
   localparam int unsigned HITS_W = $clog2(NUM_FIDS + 1);
   localparam int unsigned BACKLOG_W = 2;
   localparam logic [BACKLOG_W-1:0] BACKLOG_MAX = '1;
+  localparam logic [HITS_W-1:0] EMIT_MAX = HITS_W'(2);
 
   // per-ID state
   af_vstate_e [NUM_FIDS-1:0] state;
@@ -54,12 +59,15 @@ module af_verdict
   logic [FID_W-1:0] pick_id;
   logic [NUM_FIDS-1:0] pick_onehot;
 
-  // cause counting
-  logic [CAUSES-1:0][HITS_W-1:0] cause_hits;
-  logic [CAUSES-1:0][BACKLOG_W-1:0] backlog;
-  logic [CAUSES-1:0][HITS_W-1:0] backlog_sum;
-  logic [CAUSES-1:0] cause_emit;
-  cause_t cause_event;
+  // verdict and cause counting
+  logic [KINDS-1:0][HITS_W-1:0] hits;
+  logic [KINDS-1:0][BACKLOG_W-1:0] backlog;
+  logic [KINDS-1:0][HITS_W-1:0] backlog_sum;
+  logic [KINDS-1:0][HITS_W-1:0] emit_count;
+  logic [KINDS-1:0] emit_first;
+  logic [KINDS-1:0] emit_second;
+  cause_t cause_first;
+  cause_t cause_second;
 
   // join of the three sources for each ID
   always_comb begin
@@ -99,23 +107,24 @@ module af_verdict
     end
   end
 
-  // A pass has no slack to the verdict bound, so a pass due now goes first, then a fail due now,
-  // then a verdict held back from the previous cycle.
+  // A pass has no slack to the verdict bound, so a pass due now goes first. A verdict held back
+  // from the previous cycle goes next, ahead of a fail due now, so that none waits more than one
+  // cycle.
   always_comb begin
     pick_valid = 1'b0;
     pick_pass = 1'b0;
     pick_id = '0;
     for (int unsigned rank = 0; rank < NUM_FIDS; rank++) begin
-      if (owed[NUM_FIDS-1-rank]) begin
+      if (fail_due[NUM_FIDS-1-rank]) begin
         pick_valid = 1'b1;
-        pick_pass = (state[NUM_FIDS-1-rank] == VS_PASS);
+        pick_pass = 1'b0;
         pick_id = FID_W'(NUM_FIDS - 1 - rank);
       end
     end
     for (int unsigned rank = 0; rank < NUM_FIDS; rank++) begin
-      if (fail_due[NUM_FIDS-1-rank]) begin
+      if (owed[NUM_FIDS-1-rank]) begin
         pick_valid = 1'b1;
-        pick_pass = 1'b0;
+        pick_pass = (state[NUM_FIDS-1-rank] == VS_PASS);
         pick_id = FID_W'(NUM_FIDS - 1 - rank);
       end
     end
@@ -167,16 +176,24 @@ module af_verdict
     end
   end
 
-  // Each cause counts once per frame. Two frames can report one cause in the same cycle, so the
-  // extra counts wait in a small backlog.
+  // Verdicts count when they are known and each cause once per frame. Two counts of a kind go out
+  // in one cycle, on the two event vectors, and any more wait in a small backlog.
   always_comb begin
-    for (int unsigned cause = 0; cause < CAUSES; cause++) begin
-      cause_hits[cause] = '0;
-      for (int unsigned id = 0; id < NUM_FIDS; id++) begin
-        cause_hits[cause] = cause_hits[cause] + HITS_W'(cause_new[id][cause]);
+    for (int unsigned kind = 0; kind < KINDS; kind++) begin
+      hits[kind] = '0;
+    end
+    for (int unsigned id = 0; id < NUM_FIDS; id++) begin
+      for (int unsigned cause = 0; cause < CAUSES; cause++) begin
+        hits[cause] = hits[cause] + HITS_W'(cause_new[id][cause]);
       end
-      backlog_sum[cause] = cause_hits[cause] + HITS_W'(backlog[cause]);
-      cause_emit[cause]  = (backlog_sum[cause] != '0);
+      hits[KIND_PASS] = hits[KIND_PASS] + HITS_W'(pass_due[id]);
+      hits[KIND_FAIL] = hits[KIND_FAIL] + HITS_W'(fail_due[id]);
+    end
+    for (int unsigned kind = 0; kind < KINDS; kind++) begin
+      backlog_sum[kind] = hits[kind] + HITS_W'(backlog[kind]);
+      emit_first[kind]  = (backlog_sum[kind] != '0);
+      emit_second[kind] = (backlog_sum[kind] >= EMIT_MAX);
+      emit_count[kind]  = (backlog_sum[kind] >= EMIT_MAX) ? EMIT_MAX : backlog_sum[kind];
     end
   end
 
@@ -184,38 +201,47 @@ module af_verdict
     if (!rst_n) begin
       backlog <= '0;
     end else begin
-      for (int unsigned cause = 0; cause < CAUSES; cause++) begin
-        if (backlog_sum[cause] > HITS_W'(BACKLOG_MAX) + 1'b1) begin
-          backlog[cause] <= BACKLOG_MAX;
-        end else if (cause_emit[cause]) begin
-          backlog[cause] <= BACKLOG_W'(backlog_sum[cause] - 1'b1);
+      for (int unsigned kind = 0; kind < KINDS; kind++) begin
+        if (backlog_sum[kind] > HITS_W'(BACKLOG_MAX) + EMIT_MAX) begin
+          backlog[kind] <= BACKLOG_MAX;
+        end else begin
+          backlog[kind] <= BACKLOG_W'(backlog_sum[kind] - emit_count[kind]);
         end
       end
     end
   end
 
-  assign cause_event = cause_t'(cause_emit);
+  assign cause_first  = cause_t'(emit_first[CAUSES-1:0]);
+  assign cause_second = cause_t'(emit_second[CAUSES-1:0]);
 
   // counter events
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       events <= '0;
+      events_second <= '0;
     end else begin
       events <= '0;
-      events[CNT_RX_PASS] <= pick_valid && pick_pass;
-      events[CNT_RX_FAIL] <= pick_valid && !pick_pass;
-      events[CNT_FRAME_PCS] <= cause_event.pcs;
-      events[CNT_FCS] <= cause_event.fcs;
-      events[CNT_IP_HEADER] <= cause_event.ip_header;
-      events[CNT_LENGTH] <= cause_event.length;
-      events[CNT_RUNT] <= cause_event.runt;
-      events[CNT_GIANT] <= cause_event.giant;
-      events[CNT_UDP_LENGTH] <= cause_event.udp_length;
+      events[CNT_RX_PASS] <= emit_first[KIND_PASS];
+      events[CNT_RX_FAIL] <= emit_first[KIND_FAIL];
+      events[CNT_FRAME_PCS] <= cause_first.pcs;
+      events[CNT_FCS] <= cause_first.fcs;
+      events[CNT_IP_HEADER] <= cause_first.ip_header;
+      events[CNT_LENGTH] <= cause_first.length;
+      events[CNT_RUNT] <= cause_first.runt;
+      events[CNT_GIANT] <= cause_first.giant;
+      events[CNT_UDP_LENGTH] <= cause_first.udp_length;
+      events_second <= '0;
+      events_second[CNT_RX_PASS] <= emit_second[KIND_PASS];
+      events_second[CNT_RX_FAIL] <= emit_second[KIND_FAIL];
+      events_second[CNT_FRAME_PCS] <= cause_second.pcs;
+      events_second[CNT_FCS] <= cause_second.fcs;
+      events_second[CNT_IP_HEADER] <= cause_second.ip_header;
+      events_second[CNT_LENGTH] <= cause_second.length;
+      events_second[CNT_RUNT] <= cause_second.runt;
+      events_second[CNT_GIANT] <= cause_second.giant;
+      events_second[CNT_UDP_LENGTH] <= cause_second.udp_length;
     end
   end
-
-  // second events of a kind in one cycle
-  assign events_second = '0;
 
   // checks
   for (genvar id = 0; id < NUM_FIDS; id++) begin : g_check
@@ -249,11 +275,11 @@ module af_verdict
   assert property (@(posedge clk) disable iff (!rst_n) (owed & ~pick_onehot) == '0)
   else $error("af_verdict: verdict held back for more than one cycle");
 
-  for (genvar cause = 0; cause < CAUSES; cause++) begin : g_cause_check
+  for (genvar kind = 0; kind < KINDS; kind++) begin : g_count_check
     a_backlog_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) backlog_sum[cause]
-        <= HITS_W'(BACKLOG_MAX) + 1'b1)
-    else $error("af_verdict: cause count backlog overflow");
+    assert property (@(posedge clk) disable iff (!rst_n) backlog_sum[kind]
+        <= HITS_W'(BACKLOG_MAX) + EMIT_MAX)
+    else $error("af_verdict: count backlog overflow");
   end
 
 endmodule
