@@ -597,7 +597,7 @@ RX copy
 
 The copy unit repacks each frame to 16-byte beats from byte 0 and holds the last beat until the
 frame's verdict arrives, which sets ``tuser[0]``. A frame is admitted at its first byte only if
-the buffer has room for ``MAX_FRAME`` bytes, so a copied frame is never cut.
+the buffer has room for ``MAX_FRAME`` bytes, so a copied frame is not cut for lack of room.
 
 A beat with ``close`` ends one frame and opens the next. The ended frame's last partial line is
 written first and counts in the room test of the new frame, whose bytes start a new line at byte
