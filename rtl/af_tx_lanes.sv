@@ -43,6 +43,7 @@ module af_tx_lanes
   localparam int unsigned COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned WRITES = SLOTS + 1;
   localparam int unsigned HEADS = LANES + 1;
+  localparam int unsigned START_LEAD = 2;
   localparam int unsigned INTERVAL_W = 16;
 
   // Self-synchronous scrambler over the serial payload, block bit 2 first. The state holds the
@@ -289,10 +290,10 @@ module af_tx_lanes
   end
 
   // Next round from the FIFO head, position 0 first. Inside a frame every position takes the next
-  // entry. Between frames a stream idle is sent as it is, and a start block goes out only when the
-  // rest of the round can be filled from its frame. In the last position it still needs its next
-  // block in the FIFO, or two arriving in this cycle, because the round after it must find four
-  // blocks and a fast-path frame reaches us a cycle or two after its start.
+  // entry. Between frames a stream idle is sent as it is, and a start block in position k goes out
+  // only with 5 - k blocks of its frame behind it. That fills the round and leaves two blocks of
+  // lead, which the framer's single-block cycles near a frame's end can eat while rounds come two
+  // cycles apart.
   typedef enum logic [1:0] {
     SEL_ENTRY,
     SEL_IDLE,
@@ -300,7 +301,6 @@ module af_tx_lanes
   } sel_e;
 
   sel_e [LANES-1:0] sel;
-  logic arriving;
   logic [LANES-1:0][$clog2(HEADS)-1:0] sel_index;
   logic round_in_frame;
   logic round_underrun;
@@ -309,8 +309,6 @@ module af_tx_lanes
   logic [$clog2(HEADS)-1:0] round_start_index;
   logic round_lat;
   logic [COUNT_W-1:0] round_used;
-
-  assign arriving = (wide_take == TAKE_TWO);
 
   always_comb begin
     logic [COUNT_W-1:0] used;
@@ -324,7 +322,7 @@ module af_tx_lanes
     round_start_index = '0;
     round_lat = 1'b0;
     for (int unsigned pos = 0; pos < LANES; pos++) begin
-      need = COUNT_W'(LANES - 1 - pos);
+      need = COUNT_W'(START_LEAD + LANES - 1 - pos);
       sel[pos] = SEL_IDLE;
       sel_index[pos] = $clog2(HEADS)'(used);
       if (frame) begin
@@ -340,8 +338,7 @@ module af_tx_lanes
       end else if ((count_q > used) && !head[used].start) begin
         sel[pos] = SEL_ENTRY;
         used = used + 1'b1;
-      end else if ((count_q > used) && ((pos < LANES - 1) ? (count_q > used + need)
-          : ((count_q > used + 1) || arriving))) begin
+      end else if (count_q > used + need) begin
         sel[pos] = SEL_ENTRY;
         frame = 1'b1;
         round_start = 1'b1;
