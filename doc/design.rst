@@ -261,8 +261,9 @@ stream, slot 0 before slot 1. Blocks are decoded as in IEEE 802.3 Clause 49, slo
 * A frame that reaches ``MAX_FRAME`` bytes while more bytes follow is closed at exactly
   ``MAX_FRAME`` bytes and fails as a giant. The bytes up to the next start are ignored. Each frame
   uses the ``MAX_FRAME`` value in force when it opened.
-* A start whose frame closes before its first byte has arrived opens nothing, so a terminate
-  directly after a start opens nothing. An invalid block directly after a start opens the frame
+* A start whose frame closes before its first byte has arrived opens nothing. So a terminate
+  directly after a start opens nothing whatever data bytes it carries, its bytes are dropped, and
+  no counter moves. An invalid block directly after a start opens the frame
   with its bytes, as a data block would, and fails it.
 * Lock state travels with each block: the block that completes block lock is not decoded, and the
   block whose header loses it still is.
@@ -332,20 +333,21 @@ kept.
 Verdict timing
 ~~~~~~~~~~~~~~
 
-Fail is broadcast as soon as any cause is known, and it is final. Pass is broadcast at most
-*V* = 5 cycles after the cycle in which the block that ends the frame (the terminate, or the block
-that closes it) is at ``rx_block``, counted in 40GBASE-R from the block's stamp as the deskew gives
-it. The verdict table keeps the state of the last 16 IDs (free, pending, pass, fail) and
+Fail is broadcast as soon as any cause is known, and it is final. Pass is broadcast at most *V*
+cycles after the cycle in which the block that ends the frame (the terminate, or the block that
+closes it) is at ``rx_block``, with *V* = 5 in 10GBASE-R and 25GBASE-R and *V* = 6 in 40GBASE-R,
+where it is counted from the block's stamp as the deskew gives it. The verdict table keeps the state of the last 16 IDs (free, pending, pass, fail) and
 broadcasts each verdict once.
 
 The FCS check takes one beat per cycle and gives its result one cycle after the beat leaves the
 decoder, in the same cycle as the parser's done event for the frame. The broadcast follows one
 cycle later, so pass leaves two cycles after the beat that ends the frame leaves the decoder. That
 is 4 cycles after the ending block is at ``rx_block`` in 10GBASE-R and 25GBASE-R. In 40GBASE-R the
-deskew read-out adds one cycle when the ending block is in the first pair of its round, which gives
-5, and two cycles when it is in the second pair, which gives 6. So *V* is 6 in 40GBASE-R for a
-frame that ends in the second pair of a round. The margin for 40GBASE-R (see Margin *M*) allows for
-both read-out cycles.
+deskew read-out adds one cycle, or two when the read-out is still busy with the blocks before the
+ending block, which gives 5 or 6. Because each receive lane's blocks are at least two cycles apart,
+rounds complete at least two cycles apart and the read-out, at two blocks per cycle, is never more
+than one cycle behind. The margin for 40GBASE-R (see Margin *M*) allows for both read-out
+cycles.
 
 A beat with ``close`` can make two verdicts known in one cycle: the closed frame's, from its done
 event, and the new frame's, from an early failure in its first beat. Both states change in that
@@ -549,6 +551,14 @@ block. The next frame can be chosen in the cycle the FCS and terminate go in, so
 follows the gap's last idle at once, and back-to-back frames of 60 bytes keep up with the line
 rate. Host frames follow each other like orders.
 
+The 40GBASE-R margin usually defers an order at its fire, and the queue then starts it in the
+next cycle once its trigger frame has passed. For that case the framer keeps the pre-read lines 0
+and 1 for one more cycle. If the queue starts the fired order in that cycle and no new fire has
+come, the order starts from them as on the fast path: ``fast_start`` is raised one cycle after the
+fire, the output stage sends the start block with the stamp still held in the fire register, and
+two data blocks are in the stream in the next cycle. Otherwise the two lines are dropped over the
+next two cycles, and no frame is chosen meanwhile.
+
 In 10GBASE-R and 25GBASE-R the output stage takes one block per request, so the framer has no
 need to hurry, and the cycle it becomes free decides when the queue starts or cancels the next
 order. The FCS and terminate go in three cycles after the last line, the next frame is chosen
@@ -732,18 +742,16 @@ after the output stage enters 40GBASE-R is a marker round, with BIP3 zero. Marke
 leave the scrambler alone, so a marker round only delays what follows.
 
 Between frames the stream's idles are sent as they come, and an idle fills any position the FIFO
-cannot. A start block in position *k* of a round needs the frame's next 3 - *k* blocks behind it
-in the FIFO. In the last position it needs its next block there too, or two blocks of the frame
-arriving from the commit point in that cycle. If they are not there, the start takes a later
-position with idles before it. The rule for the last position keeps a frame from starting before
-its stream has begun: the round after the start needs four blocks, and the first data blocks of a
-fast-path order reach the output stage a cycle after its start. After that the framer's stream
-runs ahead of the FIFO at up to two blocks per cycle, so inside a frame every round finds its four
-blocks ready and a frame is never broken by an idle at any lane rate.
+cannot. A start block in position *k* of a round goes out only with 5 - *k* blocks of its frame
+behind it in the FIFO. That fills the rest of its round and leaves two blocks of lead. The lead
+covers the framer's cycles that write a single block near a frame's end (a part-filled last line,
+and the FCS and terminate blocks) while rounds come two cycles apart, so inside a frame every round
+finds its four blocks ready and a frame is never broken by an idle at any lane rate. If the blocks
+are not there, the start takes a later position with idles before it, or the next round.
 
-For example, if a queued order's start block reaches the FIFO head while the FIFO holds only one of
-its data blocks, the round sends idle, idle, start and that data block, and the next round
-continues with the frame.
+For example, if a queued order's start block reaches the FIFO head with three of its data blocks
+behind it, position 2 is the first that has its lead, so the round sends idle, idle, the start and
+the first data block, and the next round continues from the second data block.
 
 Counters
 --------

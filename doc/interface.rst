@@ -50,7 +50,8 @@ Lane ports
        payload, payload byte *k* in bits 8k+9:8k+2.
    * - ``rx_valid[3:0]``
      - in
-     - The lane's block is valid this cycle. At most one block per lane per cycle.
+     - The lane's block is valid this cycle. At most one block per lane per cycle, and in
+       40GBASE-R two valid blocks of one lane are at least two cycles apart.
    * - ``rx_slip[3:0]``
      - out
      - One-cycle request to the lane's gearbox to slip one bit. After a slip the lane ignores
@@ -219,7 +220,9 @@ low. A write to ``CTRL`` while ``ENABLE`` is high leaves ``MODE`` unchanged what
 and if the written ``MODE`` differs from the held one it sets ``FLAGS.MODE_IGNORED``. The other
 fields of that write take effect. A ``MODE`` value of 3 is ignored and flagged in the same way.
 
-Lane 0 keeps its block lock across a mode change. Lanes 1 to 3 search for lock only in
+The transmit side takes a new ``MODE`` only when no frame is in its block stream, its 40GBASE-R
+block FIFO or its lane registers, so a frame already on the wire finishes in the mode it started
+in. Lane 0 keeps its block lock across a mode change. Lanes 1 to 3 search for lock only in
 40GBASE-R, so they start afresh on entering it, and leaving it drops their block lock and marker
 lock without counting in ``LOCK_LOSS`` or ``AM_LOCK_LOSS``.
 
@@ -715,7 +718,9 @@ Latency capture
 
 The latency of an order is the number of cycles from the cycle in which the block that completed
 its trigger message's fields was at ``rx_block`` to the cycle in which the order's start block is at
-``tx_block``. Every started order is measured, deferred ones included. The clear sets ``LAT_MIN`` to
+``tx_block``. In 40GBASE-R the count starts at the latest arrival among that block and every block
+before it in the stream since alignment, so a lagging lane that carries an earlier block moves the
+start of the count. Every started order is measured, deferred ones included. The clear sets ``LAT_MIN`` to
 0xFFFFFFFF and the others to zero.
 
 Sequence state
