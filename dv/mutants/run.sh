@@ -7,7 +7,12 @@ unit=$1
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table="$root/dv/mutants/mutants.tsv"
 waivers="$root/dv/mutants/waivers.tsv"
-work="$root/${BUILD:-build}/mutants/$unit"
+build=${BUILD:-build}
+case $build in
+  /*) ;;
+  *) build="$root/$build" ;;
+esac
+work="$build/mutants/$unit"
 rm -rf "$work"
 mkdir -p "$work"
 
