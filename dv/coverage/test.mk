@@ -56,6 +56,21 @@ $(COV_BUILD)/%/Vtb_trigger_table: $(COV_BUILD_DEPS) $(wildcard dv/unit/trigger_t
 $(COV_BUILD)/%/Vtb_parser_feed: $(COV_BUILD_DEPS) $(wildcard dv/unit/parser_feed/*.sv)
 	$(call cov_verilate,$(call cov_kind,$*),tb_parser_feed,$(dir $@),$(call cov_defines,$*) $(PF_SOURCES))
 
+$(COV_BUILD)/%/Vtb_lane_lock: $(COV_BUILD_DEPS) $(wildcard dv/unit/lane_lock/*.sv)
+	$(call cov_verilate,$(call cov_kind,$*),tb_lane_lock,$(dir $@),$(call cov_defines,$*) $(LL_SOURCES))
+
+$(COV_BUILD)/%/Vtb_rx_decode: $(COV_BUILD_DEPS) $(wildcard dv/unit/rx_decode/*.sv)
+	$(call cov_verilate,$(call cov_kind,$*),tb_rx_decode,$(dir $@),$(call cov_defines,$*) $(RXD_SOURCES))
+
+$(COV_BUILD)/%/Vtb_rx_check: $(COV_BUILD_DEPS) $(wildcard dv/unit/rx_check/*.sv)
+	$(call cov_verilate,$(call cov_kind,$*),tb_rx_check,$(dir $@),$(call cov_defines,$*) $(RC_SOURCES))
+
+$(COV_BUILD)/%/Vtb_tx_out: $(COV_BUILD_DEPS) $(wildcard dv/unit/tx_out/*.sv)
+	$(call cov_verilate,$(call cov_kind,$*),tb_tx_out,$(dir $@),$(call cov_defines,$*) $(TXOUT_SOURCES))
+
+$(COV_BUILD)/%/Vtb_deskew: $(COV_BUILD_DEPS) $(wildcard dv/unit/deskew/*.sv)
+	$(call cov_verilate,$(call cov_kind,$*),tb_deskew,$(dir $@),$(call cov_defines,$*) $(DK_SOURCES))
+
 # runs
 cov_runs = COV_BUILD=$(COV_BUILD) COV_JOBS=$(COV_JOBS) MAKE="$(MAKE)" bash dv/coverage/run.sh
 

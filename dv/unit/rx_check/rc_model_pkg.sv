@@ -163,7 +163,7 @@ package rc_model_pkg;
 
     function void idle(int count = 1);
       block_t block;
-      block = '{default: 0};
+      block = '{kind: BK_IDLE, default: 0};
       block.kind = BK_IDLE;
       for (int i = 0; i < count; i++) begin
         push(block);
@@ -193,7 +193,7 @@ package rc_model_pkg;
 
     function void start(int lane, bit first_cause = 1'b0);
       block_t block;
-      block = '{default: 0};
+      block = '{kind: BK_IDLE, default: 0};
       block.kind = BK_START;
       block.lane = lane;
       block.first_cause = first_cause;
@@ -202,7 +202,7 @@ package rc_model_pkg;
 
     function void data_block(bytes_t data, bit invalid);
       block_t block;
-      block = '{default: 0};
+      block = '{kind: BK_IDLE, default: 0};
       block.kind = invalid ? BK_INVALID : BK_DATA;
       for (int i = 0; i < 8; i++) begin
         block.data[i] = (i < data.size()) ? data[i] : 8'($urandom);
@@ -212,7 +212,7 @@ package rc_model_pkg;
 
     function void term(bytes_t data);
       block_t block;
-      block = '{default: 0};
+      block = '{kind: BK_IDLE, default: 0};
       block.kind = BK_TERM;
       block.count = data.size();
       for (int i = 0; i < 8; i++) begin

@@ -119,6 +119,7 @@ module tb_rx_check;
   int accepted_lines_at[$];
   int accepted_frames_at[$];
   bytes_t copy_buf;
+  bytes_t no_bytes;
   int copied;
 
   // counters
@@ -533,7 +534,7 @@ module tb_rx_check;
     stream.to_slot(0);
     stream.frame(make_frame(56, 1'b0), 0, END_START);
     stream.start(0);
-    stream.term({});
+    stream.term(no_bytes);
     stream.idle(2);
     stream.to_slot(0);
     stream.frame(make_frame(56, 1'b0), 0, END_START);
