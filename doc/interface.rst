@@ -315,7 +315,9 @@ General registers
    * - 0x0030
      - ``AM_INTERVAL``
      - RW
-     - [15:0] 40GBASE-R blocks between two markers on one lane. Reset 16383.
+     - [15:0] 40GBASE-R blocks between two markers on one lane. Reset 16383. The deskew can tell
+       marker rounds apart only when ``AM_INTERVAL`` + 1 is above 40 plus the largest skew in
+       blocks, so 127 or more for 32 blocks of skew.
    * - 0x0034
      - ``AM_BIP_POS``
      - RW
