@@ -539,7 +539,9 @@ it and writes its two data blocks into a block stream of eight blocks. The commi
 output stage take up to two blocks per cycle from it. A queued order or a host frame writes its
 own start block, one cycle after it is chosen at the earliest, and its first data blocks follow
 one cycle later. A fast-path order has two data blocks in the stream in the cycle after the fire
-and two more in the cycle after that.
+and two more in the cycle after that. A fast start is taken only while the stream is empty and
+no idle of the gap is still owed, because the output stage inserts that start block itself and it
+must not overtake the blocks of an earlier frame.
 
 In 40GBASE-R the FCS and terminate blocks go in the cycle after the frame's last line. When the
 last line holds fewer than eight bytes, the line before it writes its second block one cycle late,
@@ -677,9 +679,11 @@ register. Marker slots are never written, so a marker round costs no read-out cy
 starts once all four lanes hold marker lock on four different PCS lanes. Each lane's FIFO then
 stores the blocks after its next marker slot, so every FIFO starts with the same round. The cycle
 after the last lane's marker slot was in the lane input register, the lanes are aligned,
-``STATUS.ALIGNED`` rises and read-out starts. Up to 32 blocks of skew between lanes are absorbed,
-and the rest of the depth takes the rate difference of lanes within 200 ppm of each other and
-bursts of blocks from the gearboxes.
+``STATUS.ALIGNED`` rises and read-out starts. Up to 32 blocks of skew between lanes are absorbed.
+The lanes of one link come from one transmit clock, so the other 16 entries only take the jitter
+of the gaps between lanes and the read-out delay. A steady rate difference adds skew without
+limit. At 200 ppm the spare entries last about 80,000 blocks per lane (some 200,000 cycles), after
+which a FIFO overflows and the lanes realign.
 
 Read-out runs in PCS lane order whatever the physical lane order, up to two blocks per cycle in
 slot order, and a block never waits to fill a beat. A block leaves once it is in its FIFO or in the
@@ -709,14 +713,14 @@ than it holds), or when a round at the head is not whole. No block leaves in the
 found. ``ALIGN_LOSS`` counts when ``ALIGNED`` falls, and leaving 40GBASE-R clears alignment
 without counting. Alignment then starts again with whatever skew the lanes now have.
 
-An attempt that began while the markers of one round were still arriving would start the lanes
-that had already passed theirs one round late. So an attempt starts only when every lane, or no
-lane, has had a marker slot within its last 40 blocks (a lane out of marker lock counts as having
-just had one). Because 40 blocks is more than the skew, all four lanes then wait for markers of the
-same round. This needs ``AM_INTERVAL`` + 1 above 40 plus the skew, which holds for an interval of
-127 or more. At smaller intervals it holds only for less skew, or when the lane that lags most is
-the last to gain marker lock. A FIFO that overflows during an attempt ends it, and ``ALIGN_LOSS``
-counts that too.
+An attempt that began while the markers of one round were still arriving would start the lanes that
+had already passed theirs one round late. So an attempt starts only when every lane, or no lane, has
+had a marker slot within its last 40 blocks. The block that gains marker lock counts as a slot here,
+and so does every block of a lane out of marker lock. Because 40 blocks is more than the skew, all
+four lanes then wait for markers of the same round. This needs ``AM_INTERVAL`` + 1 above 40 plus the
+skew, which holds for an interval of 127 or more. At smaller intervals it holds only for less skew,
+or when the lane that lags most is the last to gain marker lock. A FIFO that overflows during an
+attempt ends it, and ``ALIGN_LOSS`` counts that too.
 
 The link is up in 40GBASE-R when all four lanes hold block lock and marker lock and the lanes are
 aligned. When it goes down, an open frame is closed with an error as in the other modes. After
