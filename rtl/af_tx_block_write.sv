@@ -1,13 +1,15 @@
 // TX framer block writer with the CRC, frame tail and block stream
 //
 // We write a frame into the block stream as its start block, then up to two data blocks for
-// each patched line, then the FCS, terminate and idle blocks once the CRC of the last line is
-// final. Only one of these writers can go in a cycle, and the blocks are picked from the frame
-// state alone, so the late go decisions reach only the write count.
+// each patched line, then the FCS and terminate blocks in the cycle after the last line, and the
+// idle that ends the gap together with the next frame's start block when one is waiting. Only one
+// of these writers can go in a cycle, and the blocks are picked from the frame state alone, so the
+// late go decisions reach only the write count.
 module af_tx_block_write
   import af_pkg::*;
 #(
     parameter type txblk_t = af_pkg::af_txblk_t,
+    parameter int unsigned STREAM_HALF_DEPTH = 4,
     localparam int unsigned LINE_BYTES = BEAT_BYTES,
     localparam int unsigned BLOCK_BYTES = PAYLOAD_W / 8,
     localparam int unsigned BYTE_W = $clog2(LINE_BYTES),
@@ -19,7 +21,7 @@ module af_tx_block_write
     // frame state
     input logic               frame_lines,
     input logic               frame_fcs,
-    input logic               frame_end,
+    input logic               frame_wide,
     input logic               frame_order,
     input logic [ QIDX_W-1:0] frame_qidx,
     input logic [STAMP_W-1:0] frame_stamp,
@@ -32,6 +34,8 @@ module af_tx_block_write
     input logic                       patch_go,
     input logic                       line_first,
     input logic                       line_last,
+    input logic                       line_hold,
+    input logic                       line_held,
     input logic [LINE_BYTES-1:0][7:0] line_out,
     input logic [   COUNT_W-1:0]      line_bytes,
     input logic [           1:0]      line_blocks,
@@ -41,19 +45,17 @@ module af_tx_block_write
 
     // writers
     output logic start_go,
-    output logic tail_first_go,
-    output logic tail_end_go,
-    output logic tail_three,
+    output logic tail_go,
+    output logic gap_pending,
 
     // block stream
-    output logic   room_one,
-    output logic   room_two,
-    output logic   stream_idle,
-    output txblk_t blk,
-    input  logic   blk_take
+    output logic                room_one,
+    output logic                room_two,
+    output logic                stream_idle,
+    output logic   [       1:0] stream_lasts,
+    output txblk_t              blk         [SLOTS],
+    input  logic   [TAKE_W-1:0] blk_take
 );
-
-  localparam int unsigned STREAM_HALF_DEPTH = 4;
 
   function automatic txblk_t make_blk(input logic [BLOCK_W-1:0] block, input logic order,
                                       input logic [QIDX_W-1:0] qidx,
@@ -87,6 +89,7 @@ module af_tx_block_write
       .room_one   (room_one),
       .room_two   (room_two),
       .empty      (stream_idle),
+      .last_count (stream_lasts),
       .blk        (blk),
       .blk_take   (blk_take)
   );
@@ -121,8 +124,19 @@ module af_tx_block_write
     end
   end
 
-  // tail: FCS, terminate and idle gap
-  txblk_t [2:0] tail_blk;
+  // In 40GBASE-R, when the last line holds no whole block, the line before it writes only its first
+  // block and keeps the second for the last line to write, so no cycle of the frame writes nothing.
+  logic [BLOCK_BYTES-1:0][7:0] held_data_q;
+
+  always_ff @(posedge clk) begin
+    if (line_valid && line_hold) begin
+      held_data_q <= line_out[LINE_BYTES-1:BLOCK_BYTES];
+    end
+  end
+
+  // tail: FCS and terminate, then the idle gap
+  txblk_t [1:0] tail_blk;
+  logic tail_three;
 
   af_tx_tail #(
       .txblk_t(txblk_t)
@@ -137,48 +151,92 @@ module af_tx_block_write
       .tail_three(tail_three)
   );
 
-  assign tail_first_go = frame_fcs && crc_done && room_two;
-  assign tail_end_go = frame_end && room_one;
-  assign start_go = start_pending && (line_valid || frame_inflight) && room_one;
+  // In 10GBASE-R and 25GBASE-R the tail is held two more cycles, three after the last line. The
+  // queue's start and cancel decisions follow the cycle the framer becomes free, and those modes
+  // keep the timing the design document gives for them.
+  logic [1:0] crc_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crc_wait_q <= '0;
+    end else if (patch_go && line_first) begin
+      crc_wait_q <= '0;
+    end else begin
+      crc_wait_q <= {crc_wait_q[0], crc_done};
+    end
+  end
+
+  assign tail_go = frame_fcs && crc_done && (frame_wide || crc_wait_q[1]) && room_two;
+
+  // The idle a three-block tail still owes is written on its own, or ahead of the next start block.
+  logic gap_go;
+  logic gap_pending_q;
+
+  assign start_go = start_pending && (line_valid || frame_inflight)
+                 && (gap_pending_q ? room_two : room_one);
+  assign gap_go = gap_pending_q && !start_pending && room_one;
+  assign gap_pending = gap_pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_pending_q <= 1'b0;
+    end else if (tail_go) begin
+      gap_pending_q <= tail_three;
+    end else if (gap_go || start_go) begin
+      gap_pending_q <= 1'b0;
+    end
+  end
 
   // stream write
 
   txblk_t start_blk;
+  txblk_t idle_blk;
 
   always_comb begin
     start_blk = make_blk(BLOCK_START, frame_order, frame_qidx, frame_stamp);
     start_blk.start = 1'b1;
+    idle_blk = '0;
+    idle_blk.valid = 1'b1;
+    idle_blk.block = BLOCK_IDLE;
   end
 
   always_comb begin
     write_count = '0;
     if (start_go) begin
+      write_count = gap_pending_q ? 2'd2 : 2'd1;
+    end else if (gap_go) begin
       write_count = 2'd1;
     end else if (patch_go) begin
       write_count = line_blocks;
-    end else if (tail_first_go) begin
+    end else if (tail_go) begin
       write_count = 2'd2;
-    end else if (tail_end_go) begin
-      write_count = 2'd1;
     end
   end
 
   // The blocks are picked from registers alone, because the stream stores them only on a count.
   // A start block is pending ahead of its frame's lines, and a pre-read line is patched when idle.
+  // The tail comes first in the select, because its FCS is the latest input here.
   always_comb begin
     write_blk = '0;
-    if (start_pending) begin
-      write_blk[0] = start_blk;
-    end else if (frame_lines) begin
-      write_blk[0] =
-          make_blk(data_block(line_out[BLOCK_BYTES-1:0]), line_order, line_qidx, line_stamp);
-      write_blk[1] = make_blk(data_block(line_out[LINE_BYTES-1:BLOCK_BYTES]), line_order, line_qidx,
-                              line_stamp);
-    end else if (frame_fcs) begin
+    if (frame_fcs) begin
       write_blk[0] = tail_blk[0];
       write_blk[1] = tail_blk[1];
-    end else begin
-      write_blk[0] = tail_blk[2];
+    end else if (start_pending) begin
+      write_blk[0] = gap_pending_q ? idle_blk : start_blk;
+      write_blk[1] = start_blk;
+    end else if (gap_pending_q) begin
+      write_blk[0] = idle_blk;
+    end else if (frame_lines) begin
+      write_blk[0] = make_blk(
+        data_block(
+          line_held ? held_data_q : line_out[BLOCK_BYTES-1:0]
+        ),
+        line_order,
+        line_qidx,
+        line_stamp
+      );
+      write_blk[1] = make_blk(data_block(line_out[LINE_BYTES-1:BLOCK_BYTES]), line_order, line_qidx,
+                              line_stamp);
     end
   end
 
@@ -186,16 +244,30 @@ module af_tx_block_write
 
   a_one_writer :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {start_go, patch_go, tail_first_go, tail_end_go}
+      {start_go, gap_go, patch_go, tail_go}
   ))
   else $error("af_tx_block_write: two stream writers in one cycle");
 
   a_write_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (!start_go || start_pending)
-    && (!patch_go || (!start_pending && frame_lines))
-    && (!tail_first_go || (!start_pending && frame_fcs))
-    && (!tail_end_go || (!start_pending && frame_end)))
+    (!start_go || (start_pending && !frame_fcs))
+    && (!gap_go || (!start_pending && gap_pending_q && !frame_fcs))
+    && (!patch_go || (!start_pending && !gap_pending_q && frame_lines && !frame_fcs))
+    && (!tail_go || (!start_pending && !gap_pending_q && frame_fcs)))
   else $error("af_tx_block_write: stream write from a source the block select does not pick");
+
+  a_hold_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    patch_go && line_hold |-> (line_blocks == 2'd1) && !line_last)
+  else $error("af_tx_block_write: held block from a line that is not the one before a short last");
+
+  a_hold_wide :
+  assert property (@(posedge clk) disable iff (!rst_n) line_hold || line_held |-> frame_wide)
+  else $error("af_tx_block_write: held block outside 40GBASE-R");
+
+  a_held_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    patch_go && line_held |-> line_last && (line_blocks == 2'd1))
+  else $error("af_tx_block_write: held block written by a line that is not the last");
 
 endmodule

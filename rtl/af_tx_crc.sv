@@ -1,9 +1,9 @@
 // TX frame CRC-32 over patched lines
 //
-// Lines arrive at most one per cycle, every one full except the frame's last. Stage 1 folds in the
-// whole line, or the first 0, 4, 8 or 12 bytes of the last one, and feeds the next line straight
-// back. Stage 2 folds in the last line's remaining 0 to 3 bytes, so the frame's CRC is final two
-// cycles after its last line is registered here.
+// Lines arrive at most one per cycle, every one full except the frame's last. Each line is
+// registered here first, and in the next cycle we fold in the whole line, or the last line's
+// 1 to 16 bytes as whole words and then the remaining 0 to 3 bytes. The frame's CRC is therefore
+// final in the cycle after its last line, and it is held until the next frame's first line.
 module af_tx_crc
   import af_pkg::*;
 #(
@@ -101,98 +101,79 @@ module af_tx_crc
     data_q <= in_data;
   end
 
-  // stage 1: whole words
-  logic [CRC_W-1:0] stage1_state;
-  logic [CRC_W-1:0] stage1_crc;
+  // whole words, then the last 0 to 3 bytes
+  logic [CRC_W-1:0] word_crc;
   logic [REST_BYTES-1:0][7:0] rest;
-
-  logic stage1_valid_q;
-  logic [CRC_W-1:0] stage1_crc_q;
-  logic [REST_BYTES-1:0][7:0] rest_q;
-  logic [1:0] rest_bytes_q;
-  logic last_q;
-
-  assign stage1_state = in_first_q ? CRC_INIT : stage1_crc_q;
+  logic [CRC_W-1:0] line_crc;
+  logic [CRC_W-1:0] state_q;
 
   always_comb begin
     case (bytes_q[COUNT_W-1:2])
       3'd1: begin
-        stage1_crc = crc_apply(MASKS_4, stage1_state, data_q);
+        word_crc = crc_apply(MASKS_4, state_q, data_q);
         rest = data_q[WORD_BYTES+:REST_BYTES];
       end
       3'd2: begin
-        stage1_crc = crc_apply(MASKS_8, stage1_state, data_q);
+        word_crc = crc_apply(MASKS_8, state_q, data_q);
         rest = data_q[2*WORD_BYTES+:REST_BYTES];
       end
       3'd3: begin
-        stage1_crc = crc_apply(MASKS_12, stage1_state, data_q);
+        word_crc = crc_apply(MASKS_12, state_q, data_q);
         rest = data_q[3*WORD_BYTES+:REST_BYTES];
       end
       3'd4: begin
-        stage1_crc = crc_apply(MASKS_16, stage1_state, data_q);
+        word_crc = crc_apply(MASKS_16, state_q, data_q);
         rest = '0;
       end
       default: begin
-        stage1_crc = stage1_state;
+        word_crc = state_q;
         rest = data_q[0+:REST_BYTES];
       end
     endcase
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stage1_valid_q <= 1'b0;
-      stage1_crc_q <= CRC_INIT;
-      rest_bytes_q <= '0;
-      last_q <= 1'b0;
-    end else begin
-      stage1_valid_q <= in_valid_q;
-      if (in_valid_q) begin
-        stage1_crc_q <= stage1_crc;
-        rest_bytes_q <= bytes_q[1:0];
-        last_q <= in_last_q;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (in_valid_q) begin
-      rest_q <= rest;
-    end
-  end
-
-  // stage 2: the last 1 to 3 bytes
-  logic [CRC_W-1:0] stage2_crc;
-
   always_comb begin
-    case (rest_bytes_q)
-      2'd1: stage2_crc = crc_apply(MASKS_1, stage1_crc_q, line_t'(rest_q));
-      2'd2: stage2_crc = crc_apply(MASKS_2, stage1_crc_q, line_t'(rest_q));
-      2'd3: stage2_crc = crc_apply(MASKS_3, stage1_crc_q, line_t'(rest_q));
-      default: stage2_crc = stage1_crc_q;
+    case (bytes_q[1:0])
+      2'd1: line_crc = crc_apply(MASKS_1, word_crc, line_t'(rest));
+      2'd2: line_crc = crc_apply(MASKS_2, word_crc, line_t'(rest));
+      2'd3: line_crc = crc_apply(MASKS_3, word_crc, line_t'(rest));
+      default: line_crc = word_crc;
     endcase
   end
 
-  // frame done
+  // Only full lines feed back, because every line but the last is full. The state goes back to
+  // its initial value after the last line, so no first-line select sits in the loop or in front of
+  // the last line's CRC, which goes out in the cycle after its line for the tail to use at once.
   logic done_q;
+  logic [CRC_W-1:0] crc_q;
+  logic final_now;
+
+  assign final_now = in_valid_q && in_last_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      crc <= CRC_INIT;
-      done_q <= 1'b0;
+      state_q <= CRC_INIT;
+      crc_q   <= CRC_INIT;
+      done_q  <= 1'b0;
     end else begin
+      if (final_now) begin
+        state_q <= CRC_INIT;
+      end else if (in_valid_q) begin
+        state_q <= word_crc;
+      end
+      if (final_now) begin
+        crc_q <= line_crc;
+      end
       if (in_valid && in_first) begin
         done_q <= 1'b0;
-      end else if (stage1_valid_q && last_q) begin
+      end else if (final_now) begin
         done_q <= 1'b1;
-      end
-      if (stage1_valid_q) begin
-        crc <= stage2_crc;
       end
     end
   end
 
-  assign crc_done = done_q;
+  assign crc = final_now ? line_crc : crc_q;
+  assign crc_done = final_now || done_q;
 
   // checks
   a_full_unless_last :
@@ -204,6 +185,10 @@ module af_tx_crc
   assert property (@(posedge clk) disable iff (!rst_n)
     in_valid |-> (in_bytes != '0) && (in_bytes <= COUNT_W'(LINE_BYTES)))
   else $error("af_tx_crc: line byte count out of range");
+
+  a_first_from_init :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid_q && in_first_q |-> state_q == CRC_INIT)
+  else $error("af_tx_crc: frame's first line on a state left over from another frame");
 
   a_last_settles :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid && in_last |=> !in_valid)

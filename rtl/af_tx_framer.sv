@@ -1,11 +1,12 @@
 // TX framer with frame selection, template RAM, patching, CRC-32 and 64b/66b encoding
 //
 // We pick one frame at a time (queued orders first, host frames only with no order held), read it
-// a 16-byte line at a time into a short line FIFO, patch each line and write its two blocks into a
-// stream of encoded blocks that the commit stage and the output stage pull from. The template read
-// starts from the table's compare stage, so a fast-path order has its first line patched in the
-// fire cycle and its first data block waits behind the start block that the output stage sends on
-// its own. The FCS and terminate blocks follow once the CRC pipeline has the last line.
+// a 16-byte line per cycle into a short line FIFO, patch each line and write its two blocks into a
+// stream of encoded blocks that the commit stage and the output stage pull up to two at a time.
+// The template read starts from the table's compare stage, so a fast-path order has its first
+// line patched in the fire cycle and its first data blocks wait behind the start block that the
+// output stage sends on its own. The FCS and terminate blocks follow the last line's blocks in the
+// next cycle, and in 40GBASE-R the next frame can be chosen in that same cycle.
 module af_tx_framer
   import af_pkg::*;
 #(
@@ -45,7 +46,7 @@ module af_tx_framer
     output tram_rsp_t tram_rsp,
 
     // block stream
-    output txblk_t                blk      [SLOTS],
+    output txblk_t              blk     [SLOTS],
     input  logic   [TAKE_W-1:0] blk_take,
 
     // host TX
@@ -77,14 +78,15 @@ module af_tx_framer
   typedef enum logic [1:0] {
     ST_IDLE,
     ST_BODY,
-    ST_FCS,
-    ST_END
+    ST_FCS
   } state_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     PRE_NONE,
     PRE_SECOND,
-    PRE_DECIDE
+    PRE_DECIDE,
+    PRE_LATE,
+    PRE_DROP
   } pre_phase_e;
 
   typedef struct packed {
@@ -129,8 +131,8 @@ module af_tx_framer
         field_words({32'd0, seq}, 2, swap[3], enable[3]);
   endfunction
 
-  logic mode_ok;
-  assign mode_ok = (cfg.mode != MODE_40G);
+  logic wide;
+  assign wide = (cfg.mode == MODE_40G);
 
   // The counter only moves on a start, and no start follows a start, so a copy taken a cycle
   // earlier is exact at every start and keeps the counter off the patch path.
@@ -149,9 +151,8 @@ module af_tx_framer
   state_e state_q;
   pre_phase_e pre_phase_q;
 
-  txblk_t stream_blk;
-  logic stream_take;
   logic frame_host_q;
+  logic frame_wide_q;
   logic [QIDX_W-1:0] qidx_q;
   logic [STAMP_W-1:0] stamp_q;
   logic [TMPL_W-1:0] tmpl_q;
@@ -203,7 +204,7 @@ module af_tx_framer
   logic [LINE_IDX_W-1:0] head_index_q;
   tmpl_desc_t patch_desc_q;
 
-  assign head_pre = (pre_phase_q == PRE_DECIDE);
+  assign head_pre = (pre_phase_q == PRE_DECIDE) || (pre_phase_q == PRE_LATE);
 
   always_comb begin
     line_head = line_fifo_head;
@@ -213,14 +214,26 @@ module af_tx_framer
 
   // block stream
   logic stream_idle;
+  logic stream_clear;
+  logic [1:0] stream_lasts;
+  logic gap_pending;
   logic room_one;
   logic room_two;
+  logic tail_go;
 
   // frame selection
 
   logic idle;
+  logic free;
   logic pre_line_ready;
   logic fast_ok;
+  logic late_keep;
+  logic pre_late;
+  logic late_hold;
+  logic late_ok;
+  logic pre_go;
+  logic pre_busy;
+  logic head_ready;
   logic head_go;
   logic host_go;
   logic any_start;
@@ -228,26 +241,49 @@ module af_tx_framer
   logic [LEN_W-1:0] host_frame_len;
   logic [LEN_W-1:0] host_padded_len;
 
+  // In 40GBASE-R the next frame can be chosen in the cycle the tail is written, so its start block
+  // can go in with the idle the tail still owes and short frames keep up with the line rate. In the
+  // other modes the framer is free only once the gap is written.
   assign idle = (state_q == ST_IDLE);
+  assign free = wide ? (idle || tail_go) : (idle && !gap_pending);
   assign frame_open = !idle;
   assign pre_line_ready = (pre_phase_q == PRE_DECIDE) && line_valid && line_head.pre;
+  assign stream_clear = stream_idle && !gap_pending;
 
   // A fast start needs an empty stream, which covers the previous frame's idle gap, and the
   // pre-read line 0 of the fired template at the head of the line FIFO.
-  assign fast_ok = idle && stream_idle && pre_line_ready && fire.valid && fire.start_ok
-                && (fire.tmpl == pre_tmpl_q) && cfg.enable && !head_valid && mode_ok;
-  assign head_go = idle && (pre_phase_q != PRE_SECOND) && head_valid && head_start_ok && mode_ok;
-  // A host frame is chosen only once the stream has drained, so its start block reaches the port
-  // within a few cycles of the choice and an order fired meanwhile does not wait behind it. It also
-  // waits while a table hit or a fire can still claim the framer.
-  assign host_go = idle && stream_idle && (pre_phase_q != PRE_SECOND) && !head_valid && !fire.valid
-                && !tmpl_pre.valid && host_frame_valid && cfg.enable && mode_ok;
+  assign fast_ok = idle && stream_clear && pre_line_ready && fire.valid && fire.start_ok
+                && (fire.tmpl == pre_tmpl_q) && cfg.enable && !head_valid;
+
+  // In 40GBASE-R the margin usually defers a fired order, and the queue starts it a cycle or two
+  // later once its frame has passed. We keep the pre-read lines 0 and 1 while it waits at the head
+  // of the queue, so it still starts from them with its start block sent by the output stage. The
+  // fire register holds the order's fields and stamp until a new fire comes, and a new fire drops
+  // the kept lines.
+  assign late_keep = wide && idle && stream_clear && pre_line_ready && fire.valid && !fire.start_ok
+                  && (fire.tmpl == pre_tmpl_q) && cfg.enable && !head_valid;
+  assign pre_late = (pre_phase_q == PRE_LATE);
+  assign late_hold = pre_late && head_valid && !head_start_ok && !fire.valid;
+  assign pre_busy = pre_late || (pre_phase_q == PRE_DROP) || (pre_phase_q == PRE_SECOND);
+  assign head_ready = free && head_valid && head_start_ok && (pre_phase_q != PRE_SECOND);
+  assign late_ok = pre_late && head_ready && idle && stream_clear && !fire.valid
+                && (head_order.tmpl == pre_tmpl_q);
+  assign head_go = head_ready && (!pre_late || late_ok);
+  assign pre_go = fast_ok || late_ok;
+
+  // In 10GBASE-R and 25GBASE-R a host frame is chosen only once the stream has drained, so its
+  // start block reaches the port within a few cycles of the choice and an order fired meanwhile
+  // does not wait behind it. In 40GBASE-R the stream drains in a few cycles anyway, and host frames
+  // follow each other at line rate. A host frame also waits while a table hit or a fire can still
+  // claim the framer.
+  assign host_go = free && (stream_clear || wide) && !pre_busy && !head_valid
+                && !fire.valid && !tmpl_pre.valid && host_frame_valid && cfg.enable;
   assign any_start = fast_ok || head_go || host_go;
 
   assign host_padded_len = (host_frame_len < LEN_W'(MIN_FRAME)) ? LEN_W'(MIN_FRAME)
                                                                 : host_frame_len;
 
-  assign fast_start = fast_ok;
+  assign fast_start = pre_go;
   assign order_start_fire = fast_ok;
   assign order_start = head_go;
   assign ip_id_inc = fast_ok || head_go;
@@ -281,7 +317,7 @@ module af_tx_framer
     head_ctx.seq = tmpl_seq[head_order.tmpl];
     head_ctx.ip_id = ip_id_q;
 
-    start_ctx = fast_ok ? fast_ctx : head_ctx;
+    start_ctx = pre_go ? fast_ctx : head_ctx;
   end
 
   // line reads
@@ -300,9 +336,10 @@ module af_tx_framer
 
   // Template pre-read of lines 0 and 1 for the fire two cycles later, dropped when the fire does
   // not come.
-  assign pre_want = tmpl_pre.valid && cfg.enable && mode_ok && !head_valid
+  assign pre_want = tmpl_pre.valid && cfg.enable && !head_valid
                  && (state_q != ST_BODY) && !any_start
-                 && ((pre_phase_q == PRE_NONE) || ((pre_phase_q == PRE_DECIDE) && !fast_ok));
+                 && ((pre_phase_q == PRE_NONE)
+                     || ((pre_phase_q == PRE_DECIDE) && !fast_ok && !late_keep));
   assign pre_second = (pre_phase_q == PRE_SECOND);
   assign frame_body = (state_q == ST_BODY);
 
@@ -315,8 +352,9 @@ module af_tx_framer
   ) u_line_read (
       .clk           (clk),
       .rst_n         (rst_n),
-      .fast_go       (fast_ok),
-      .head_go       (head_go),
+      .fast_go       (pre_go),
+      .head_go       (head_go && !late_ok),
+      .pre_keep      (fast_ok || late_keep),
       .host_go       (host_go),
       .fast_tmpl     (pre_tmpl_q),
       .head_tmpl     (head_order.tmpl),
@@ -359,6 +397,9 @@ module af_tx_framer
   logic low_full;
   logic high_full;
   logic [1:0] line_blocks;
+  logic last_short;
+  logic line_hold;
+  logic line_held;
   logic line_room;
   logic [COUNT_W-1:0] line_bytes;
   logic [LEN_W:0] bytes_left;
@@ -380,21 +421,27 @@ module af_tx_framer
   assign bytes_left = {1'b0, len_q} - (LEN_W + 1)'(line_pos);
   assign low_full = line_head.pre || (bytes_left >= (LEN_W + 1)'(BLOCK_BYTES));
   assign high_full = line_head.pre || (bytes_left >= (LEN_W + 1)'(LINE_BYTES));
-  assign line_blocks = {1'b0, low_full} + {1'b0, high_full};
+  assign last_short = frame_wide_q && !len_q[BYTE_W-1] && (len_q[BYTE_W-2:0] != '0);
+  assign line_hold = !line_head.pre && last_short && (line_head.index + 1'b1 == last_line_q);
+  assign line_held = line_last && last_short;
+  assign line_blocks = (line_hold || line_held) ? 2'd1 : {1'b0, low_full} + {1'b0, high_full};
   assign line_bytes = line_last ? COUNT_W'(bytes_left) : COUNT_W'(LINE_BYTES);
   assign line_room = (line_blocks == 2'd2) ? room_two : (line_blocks == 2'd1) ? room_one : 1'b1;
 
-  assign patch_go = line_valid && (line_head.pre ? fast_ok
+  assign patch_go = line_valid && (line_head.pre ? pre_go
                                                  : ((state_q == ST_BODY) && !start_pending_q
                                                     && line_room));
-  assign pre_drop = line_valid && line_head.pre && !fast_ok;
+  assign pre_drop = line_valid && ((line_head.pre && !pre_go && !late_keep && !late_hold)
+                                 || (pre_phase_q == PRE_DROP));
   assign line_pop = patch_go || pre_drop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_index_q <= '0;
     end else if (any_start) begin
-      head_index_q <= fast_ok ? LINE_IDX_W'(1) : '0;
+      head_index_q <= pre_go ? LINE_IDX_W'(1) : '0;
+    end else if (pre_late && !late_hold) begin
+      head_index_q <= LINE_IDX_W'(1);
     end else if (pre_second) begin
       head_index_q <= '0;
     end else if (patch_go) begin
@@ -404,7 +451,7 @@ module af_tx_framer
 
   assign patch_ctx = line_head.pre ? fast_ctx : ctx_q;
   assign cur_order = line_head.pre || !frame_host_q;
-  assign cur_qidx  = line_head.pre ? fire_idx : qidx_q;
+  assign cur_qidx  = line_head.pre ? (pre_late ? head_idx : fire_idx) : qidx_q;
   assign cur_stamp = line_head.pre ? fire.stamp : stamp_q;
 
   af_tx_patch #(
@@ -465,7 +512,7 @@ module af_tx_framer
       patch_desc_q <= '0;
     end else if (pre_start) begin
       patch_desc_q <= pre_desc;
-    end else if (head_go) begin
+    end else if (head_go && !late_ok) begin
       patch_desc_q <= head_order.desc;
     end
   end
@@ -518,8 +565,8 @@ module af_tx_framer
       udp_sum_q <= '0;
       udp_sum_valid_q <= 1'b0;
     end else begin
-      sum_fast_q <= fast_ok;
-      sum_head_q <= {sum_head_q[1:0], head_go};
+      sum_fast_q <= pre_go;
+      sum_head_q <= {sum_head_q[1:0], head_go && !late_ok};
       if (fast_ok || head_go) begin
         udp_sum_valid_q <= 1'b0;
       end else if (sum_fast_q || sum_head_q[2]) begin
@@ -533,17 +580,12 @@ module af_tx_framer
   logic line_first;
   logic frame_lines;
   logic frame_fcs;
-  logic frame_end;
   logic frame_order;
-  logic tail_first_go;
-  logic tail_end_go;
-  logic tail_three;
   logic start_go;
 
   assign line_first  = (line_head.index == '0);
   assign frame_lines = frame_body || idle;
   assign frame_fcs   = (state_q == ST_FCS);
-  assign frame_end   = (state_q == ST_END);
   assign frame_order = !frame_host_q;
 
   af_tx_block_write #(
@@ -553,7 +595,7 @@ module af_tx_framer
       .rst_n         (rst_n),
       .frame_lines   (frame_lines),
       .frame_fcs     (frame_fcs),
-      .frame_end     (frame_end),
+      .frame_wide    (frame_wide_q),
       .frame_order   (frame_order),
       .frame_qidx    (qidx_q),
       .frame_stamp   (stamp_q),
@@ -564,6 +606,8 @@ module af_tx_framer
       .patch_go      (patch_go),
       .line_first    (line_first),
       .line_last     (line_last),
+      .line_hold     (line_hold),
+      .line_held     (line_held),
       .line_out      (line_out),
       .line_bytes    (line_bytes),
       .line_blocks   (line_blocks),
@@ -571,26 +615,21 @@ module af_tx_framer
       .line_qidx     (cur_qidx),
       .line_stamp    (cur_stamp),
       .start_go      (start_go),
-      .tail_first_go (tail_first_go),
-      .tail_end_go   (tail_end_go),
-      .tail_three    (tail_three),
+      .tail_go       (tail_go),
+      .gap_pending   (gap_pending),
       .room_one      (room_one),
       .room_two      (room_two),
       .stream_idle   (stream_idle),
-      .blk           (stream_blk),
-      .blk_take      (stream_take)
+      .stream_lasts  (stream_lasts),
+      .blk           (blk),
+      .blk_take      (blk_take)
   );
-
-  // stream to the commit point
-  assign blk[0] = stream_blk;
-  assign blk[1] = '0;
-  assign stream_take = (blk_take != '0);
 
   // frame state
 
   logic [LEN_W-1:0] start_len;
 
-  assign start_len = fast_ok ? LEN_W'(pre_desc_q.length)
+  assign start_len = pre_go ? LEN_W'(pre_desc_q.length)
                    : head_go ? LEN_W'(head_order.desc.length) : host_padded_len;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -600,6 +639,7 @@ module af_tx_framer
       pre_tmpl_q <= '0;
       pre_desc_q <= '0;
       frame_host_q <= 1'b0;
+      frame_wide_q <= 1'b0;
       qidx_q <= '0;
       stamp_q <= '0;
       tmpl_q <= '0;
@@ -617,6 +657,10 @@ module af_tx_framer
         pre_desc_q  <= pre_desc;
       end else if (pre_phase_q == PRE_SECOND) begin
         pre_phase_q <= PRE_DECIDE;
+      end else if (((pre_phase_q == PRE_DECIDE) && late_keep) || late_hold) begin
+        pre_phase_q <= PRE_LATE;
+      end else if (pre_late && !late_ok) begin
+        pre_phase_q <= PRE_DROP;
       end else begin
         pre_phase_q <= PRE_NONE;
       end
@@ -625,13 +669,14 @@ module af_tx_framer
       if (any_start) begin
         state_q <= ST_BODY;
         frame_host_q <= host_go;
+        frame_wide_q <= wide;
         len_q <= start_len;
         host_len_q <= host_frame_len;
         last_line_q <= LINE_IDX_W'((start_len - 1'b1) >> BYTE_W);
-        start_pending_q <= !fast_ok;
+        start_pending_q <= !pre_go;
         ctx_q <= start_ctx;
-        rd_next_q <= fast_ok ? (LINE_IDX_W + 1)'(FAST_FIRST_READ + 1) : (LINE_IDX_W + 1)'(1);
-        tmpl_q <= fast_ok ? pre_tmpl_q : head_order.tmpl;
+        rd_next_q <= pre_go ? (LINE_IDX_W + 1)'(FAST_FIRST_READ + 1) : (LINE_IDX_W + 1)'(1);
+        tmpl_q <= pre_go ? pre_tmpl_q : head_order.tmpl;
         qidx_q <= fast_ok ? fire_idx : head_go ? head_idx : '0;
         stamp_q <= fast_ok ? fire.stamp : head_go ? head_order.stamp : '0;
       end else begin
@@ -648,12 +693,7 @@ module af_tx_framer
             end
           end
           ST_FCS: begin
-            if (tail_first_go) begin
-              state_q <= tail_three ? ST_END : ST_IDLE;
-            end
-          end
-          ST_END: begin
-            if (tail_end_go) begin
+            if (tail_go) begin
               state_q <= ST_IDLE;
             end
           end
@@ -704,6 +744,32 @@ module af_tx_framer
   assert property (@(posedge clk) disable iff (!rst_n) fast_ok |-> stream_idle && line_count == 1)
   else $error("af_tx_framer: fast start with blocks pending");
 
+  // The output stage inserts the start block itself, so it must not overtake an earlier frame.
+  a_fast_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fast_start |-> stream_idle && !gap_pending && idle)
+  else $error("af_tx_framer: fast start with an earlier frame's blocks in the stream");
+
+  a_late_lines :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    late_ok |-> stream_idle && (line_count == 2) && line_head.pre)
+  else $error("af_tx_framer: late start without both pre-read lines");
+
+  a_late_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pre_late |-> (line_count == 2) && line_head.pre && stream_idle && idle)
+  else $error("af_tx_framer: kept pre-read lines missing while the fired order waits");
+
+  a_late_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    late_keep |=> !head_valid || (head_order.tmpl == pre_tmpl_q))
+  else $error("af_tx_framer: queue head after a kept pre-read is not the fired order");
+
+  a_drop_line :
+  assert property (@(posedge clk) disable iff (!rst_n) pre_phase_q == PRE_DROP |-> line_valid
+                                                     && !line_head.pre && (line_head.index == 1))
+  else $error("af_tx_framer: kept pre-read line 1 missing when dropped");
+
   a_line_room :
   assert property (@(posedge clk) disable iff (!rst_n) line_push |-> !line_full)
   else $error("af_tx_framer: line FIFO overflow");
@@ -739,6 +805,41 @@ module af_tx_framer
   a_ip_id_copy :
   assert property (@(posedge clk) disable iff (!rst_n) fast_ok || head_go |-> ip_id_q == ip_id)
   else $error("af_tx_framer: IP identification moved before a start");
+
+  // A frame at the stream output is open from its first data block to its last block. Inside it
+  // slot 0 always holds a block, and slot 1 does too once the frame's last block is in the stream.
+  logic chk_open_q;
+  logic chk_open_next;
+
+  always_comb begin
+    chk_open_next = chk_open_q;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      if (blk_take > TAKE_W'(slot)) begin
+        if (blk[slot].last) begin
+          chk_open_next = 1'b0;
+        end else if (blk[slot].block[1:0] == SYNC_DATA) begin
+          chk_open_next = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_open_q <= 1'b0;
+    end else begin
+      chk_open_q <= chk_open_next;
+    end
+  end
+
+  a_frame_fed :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_open_q |-> blk[0].valid)
+  else $error("af_tx_framer: block stream ran dry inside a frame");
+
+  a_frame_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    chk_open_q && (stream_lasts != '0) && !blk[0].last |-> blk[1].valid)
+  else $error("af_tx_framer: frame end in the stream but slot 1 empty");
 
   a_order_length :
   assert property (@(posedge clk) disable iff (!rst_n)

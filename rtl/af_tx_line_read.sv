@@ -41,6 +41,7 @@ module af_tx_line_read
     // template pre-read
     input  logic              pre_want,
     input  logic              pre_second,
+    input  logic              pre_keep,
     input  logic [TMPL_W-1:0] pre_tmpl,
     output logic              pre_start,
 
@@ -210,9 +211,10 @@ module af_tx_line_read
 
   assign frame_inflight = (inflight_q == IF_FRAME);
 
-  // The second pre-read line joins the frame only when the fast start is taken.
+  // The second pre-read line joins the frame only when the fast start is taken or the lines are
+  // kept for a start from the queue in the next cycle.
   assign line_push = (inflight_q == IF_FRAME) || (inflight_q == IF_PRE0)
-                  || ((inflight_q == IF_PRE1) && fast_go);
+                  || ((inflight_q == IF_PRE1) && pre_keep);
   assign push_pre = (inflight_q == IF_PRE0);
   assign push_index = inflight_index_q;
   assign push_data = line_bytes_t'(inflight_host_q ? host_line_data : tram_rdata);

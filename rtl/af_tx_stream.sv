@@ -1,28 +1,34 @@
-// TX block stream with two writes and one read per cycle
+// TX block stream with two writes and two reads per cycle
 //
-// Blocks alternate between two show-ahead FIFOs, so a 16-byte line can leave as two blocks in one
-// cycle while the output stage takes at most one. The read side follows the same alternation. The
-// free slot at each write pointer takes its block in every cycle and a write only moves the pointer,
-// so the late write count reaches a few flops rather than every stored bit.
-module af_tx_stream #(
+// Blocks alternate between two show-ahead FIFOs, so a 16-byte line can go in as two blocks in one
+// cycle and the taker can pull two blocks in one cycle. Slot 0 is the head of the FIFO whose turn
+// it is to be read, and slot 1 the head of the other. The free slot at each write pointer takes
+// its block in every cycle and a write only moves the pointer, so the late write count reaches a
+// few flops rather than every stored bit.
+module af_tx_stream
+  import af_pkg::*;
+#(
     parameter type txblk_t = af_pkg::af_txblk_t,
     parameter int unsigned HALF_DEPTH = 4
 ) (
-    input  logic         clk,
-    input  logic         rst_n,
-    input  logic   [1:0] write_count,
-    input  txblk_t [1:0] write_blk,
-    output logic         room_one,
-    output logic         room_two,
-    output logic         empty,
-    output txblk_t       blk,
-    input  logic         blk_take
+    input  logic                clk,
+    input  logic                rst_n,
+    input  logic   [       1:0] write_count,
+    input  txblk_t [       1:0] write_blk,
+    output logic                room_one,
+    output logic                room_two,
+    output logic                empty,
+    output logic   [       1:0] last_count,
+    output txblk_t              blk        [SLOTS],
+    input  logic   [TAKE_W-1:0] blk_take
 );
 
   localparam int unsigned PTR_W = (HALF_DEPTH > 1) ? $clog2(HALF_DEPTH) : 1;
   localparam int unsigned COUNT_W = $clog2(HALF_DEPTH + 1);
   localparam logic [PTR_W-1:0] LAST_PTR = PTR_W'(HALF_DEPTH - 1);
   localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(HALF_DEPTH);
+  localparam logic [TAKE_W-1:0] TAKE_ONE = 1;
+  localparam logic [TAKE_W-1:0] TAKE_TWO = 2;
 
   logic [1:0] push;
   txblk_t [1:0] wdata;
@@ -35,7 +41,7 @@ module af_tx_stream #(
   logic [1:0][PTR_W-1:0] rd_ptr;
   logic wr_sel_q;
   logic rd_sel_q;
-  logic head_valid;
+  logic [SLOTS-1:0] slot_valid;
 
   for (genvar half = 0; half < 2; half++) begin : g_half
     txblk_t mem[HALF_DEPTH];
@@ -89,11 +95,20 @@ module af_tx_stream #(
     end
   end
 
-  // read
-  assign head_valid = !half_empty[rd_sel_q];
-  assign blk = head_valid ? rdata[rd_sel_q] : txblk_t'('0);
-  assign pop[0] = blk_take && head_valid && !rd_sel_q;
-  assign pop[1] = blk_take && head_valid && rd_sel_q;
+  // read, slot 0 from the FIFO whose turn it is
+  assign slot_valid[0] = !half_empty[rd_sel_q];
+  assign slot_valid[1] = !half_empty[rd_sel_q] && !half_empty[!rd_sel_q];
+  assign blk[0] = slot_valid[0] ? rdata[rd_sel_q] : txblk_t'('0);
+  assign blk[1] = slot_valid[1] ? rdata[!rd_sel_q] : txblk_t'('0);
+
+  always_comb begin
+    pop = '0;
+    if (blk_take == TAKE_TWO) begin
+      pop = 2'b11;
+    end else if (blk_take == TAKE_ONE) begin
+      pop[rd_sel_q] = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -101,9 +116,24 @@ module af_tx_stream #(
       rd_sel_q <= 1'b0;
     end else begin
       wr_sel_q <= wr_sel_q ^ write_count[0];
-      if (blk_take && head_valid) begin
-        rd_sel_q <= !rd_sel_q;
-      end
+      rd_sel_q <= rd_sel_q ^ blk_take[0];
+    end
+  end
+
+  // frame ends held, so the framer can tell when the rest of the open frame is in the stream
+  logic [1:0] last_in;
+  logic [1:0] last_out;
+
+  assign last_in = (write_count == 2'd2) ? 2'(write_blk[0].last) + 2'(write_blk[1].last)
+                 : (write_count == 2'd1) ? 2'(write_blk[0].last) : 2'd0;
+  assign last_out = (blk_take == TAKE_TWO) ? 2'(blk[0].last) + 2'(blk[1].last)
+                  : (blk_take == TAKE_ONE) ? 2'(blk[0].last) : 2'd0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_count <= '0;
+    end else begin
+      last_count <= last_count + last_in - last_out;
     end
   end
 
@@ -122,8 +152,47 @@ module af_tx_stream #(
     (count[wr_sel_q] == count[!wr_sel_q]) || (count[!wr_sel_q] == count[wr_sel_q] + 1'b1))
   else $error("af_tx_stream: halves out of step");
 
-  a_take_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) blk_take |-> head_valid)
-  else $error("af_tx_stream: block taken from an empty stream");
+  a_slot_order :
+  assert property (@(posedge clk) disable iff (!rst_n) blk[1].valid |-> blk[0].valid)
+  else $error("af_tx_stream: slot 1 offered without slot 0");
+
+  a_take_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (blk_take <= TAKE_TWO) && ((blk_take == '0) || slot_valid[0])
+    && ((blk_take != TAKE_TWO) || slot_valid[1]))
+  else $error("af_tx_stream: more blocks taken than offered");
+
+  a_last_range :
+  assert property (@(posedge clk) disable iff (!rst_n) last_count <= 2'd2)
+  else $error("af_tx_stream: more than two frame ends held");
+
+  // Every stored block is marked live from its write to its read, so a read of a dead entry is a
+  // block taken twice and a write over a live one is a block lost.
+  logic [1:0][HALF_DEPTH-1:0] chk_live_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_live_q <= '0;
+    end else begin
+      for (int unsigned half = 0; half < 2; half++) begin
+        if (pop[half]) begin
+          chk_live_q[half][rd_ptr[half]] <= 1'b0;
+        end
+        if (push[half]) begin
+          chk_live_q[half][wr_ptr[half]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_take_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!pop[0] || chk_live_q[0][rd_ptr[0]]) && (!pop[1] || chk_live_q[1][rd_ptr[1]]))
+  else $error("af_tx_stream: block taken twice");
+
+  a_write_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!push[0] || !chk_live_q[0][wr_ptr[0]]) && (!push[1] || !chk_live_q[1][wr_ptr[1]]))
+  else $error("af_tx_stream: block written over one not yet taken");
 
 endmodule

@@ -1,15 +1,16 @@
 // TX frame tail with the FCS, terminate and idle gap blocks
 //
 // From the frame length mod 8, the data bytes of the last partial block and the final CRC we build
-// the two or three blocks that close a frame: a terminate T4 to T7 holding the last data bytes and
-// the whole FCS, or a data block with the first FCS bytes and a terminate T0 to T3 with the rest,
-// then one idle after T0 to T4 and two after T5 to T7.
+// the two blocks that close a frame: a terminate T4 to T7 holding the last data bytes and the whole
+// FCS followed by an idle, or a data block with the first FCS bytes and a terminate T0 to T3 with
+// the rest. The gap needs one idle after T0 to T4 and two after T5 to T7, and tail_three asks the
+// writer for the one that does not fit here.
 module af_tx_tail
   import af_pkg::*;
 #(
     parameter type txblk_t = af_pkg::af_txblk_t,
     localparam int unsigned BLOCK_BYTES = PAYLOAD_W / 8,
-    localparam int unsigned TAIL_BLOCKS = 3
+    localparam int unsigned TAIL_BLOCKS = 2
 ) (
     input  logic   [            2:0]      rest,
     input  logic   [BLOCK_BYTES-1:0][7:0] data,
