@@ -553,13 +553,14 @@ block. The next frame can be chosen in the cycle the FCS and terminate go in, so
 follows the gap's last idle at once, and back-to-back frames of 60 bytes keep up with the line
 rate. Host frames follow each other like orders.
 
-The 40GBASE-R margin usually defers an order at its fire, and the queue then starts it in the
-next cycle once its trigger frame has passed. For that case the framer keeps the pre-read lines 0
-and 1 for one more cycle. If the queue starts the fired order in that cycle and no new fire has
-come, the order starts from them as on the fast path: ``fast_start`` is raised one cycle after the
-fire, the output stage sends the start block with the stamp still held in the fire register, and
-two data blocks are in the stream in the next cycle. Otherwise the two lines are dropped over the
-next two cycles, and no frame is chosen meanwhile.
+The 40GBASE-R margin usually defers an order at its fire, and the queue then starts it a cycle
+or two later, once its trigger frame has passed. For that case the framer keeps the pre-read lines
+0 and 1 while the fired order waits at the head of the queue and no new fire comes. When the queue
+starts it, the order starts from them as on the fast path: ``fast_start`` is raised in that cycle,
+the output stage sends the start block with the stamp still held in the fire register, and two
+data blocks are in the stream in the next cycle. A new fire, or the order leaving the queue
+unstarted, drops the two lines over two cycles. No frame is chosen in the first of them, and the
+queue's head can start in the second the usual way.
 
 In 10GBASE-R and 25GBASE-R the output stage takes one block per request, so the framer has no
 need to hurry, and the cycle it becomes free decides when the queue starts or cancels the next
