@@ -19,19 +19,22 @@ Requirement targets
      - Test
      - What is measured
    * - Latency of 16 cycles or fewer, TX idle
-     - ``test-top-latency-10g``, ``-25g``
+     - ``test-top-latency-10g``, ``-25g``, ``-40g``
      - Cycles from the completing block at ``rx_block`` to the start block at ``tx_block``, at
-       every TX request phase, and the latency registers.
+       every TX request phase, and the latency registers. In 40GBASE-R the count starts at the
+       latest lane's block up to and including the completing one, with the completing block on
+       each PCS lane, one lane 32 blocks late and TX marker rounds.
    * - Pre-FCS start at 10G
      - ``test-top-prefcs-10g``
      - Trigger fields from 64 bytes before the FCS to the first message of a 1,500-byte frame,
        60-byte and 256-byte templates.
    * - Back-to-back 64-byte frames
-     - ``test-top-b2b-10g``, ``-25g``
-     - No frame or message missed at the minimum gap.
+     - ``test-top-b2b-10g``, ``-25g``, ``-40g``
+     - No frame or message missed at the minimum gap, in 40GBASE-R with markers and skew.
    * - Noise at 1e-4 per block
-     - ``test-top-noise-10g``, ``-25g``
-     - No order from a bad frame unkilled, none from a good frame killed.
+     - ``test-top-noise-10g``, ``-25g``, ``-40g``
+     - No order from a bad frame unkilled, none from a good frame killed. In 40GBASE-R on all four
+       lanes, markers included.
    * - Every order on a failed frame killed
      - ``formal-commit`` and every top-level test
      - Proof at full size, and the scoreboard on every run.
@@ -43,18 +46,38 @@ The corner cases of the requirements and of the design review are listed with th
 design review document. The top-level tests and what each covers are listed in the testbench's
 own README under ``dv/tb``.
 
-Planned for 40GBASE-R
----------------------
+40GBASE-R
+---------
 
-These cases wait for the 40GBASE-R lanes and are not written yet:
+The 40GBASE-R cases run at the top level against lane models that skew, swap and disturb the four
+lanes, and a TX receiver that checks markers and BIP. Markers come every 256 blocks in most tests
+and at the reset interval in ``test-top-smoke-amreset-40g``.
 
-* BIP on transmit and receive against a vector computed independently from IEEE 802.3 Clause 82,
-  with the previous marker and every sync header included.
-* Deskew of 32 blocks on one lane, lane reorder, and no block lost or duplicated (also as a proof
-  at small sizes).
-* A marker arriving in the middle of a frame on one lane.
-* Lock loss in the middle of a frame, then relock with a new skew.
-* Latency at every TX request phase with the completing block on each PCS lane and with a marker
-  round next.
-* Two events of one kind in one beat (two lanes timing out together, two invalid blocks in the two
-  slots), each counted.
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Case
+     - Test
+   * - BIP on receive and transmit against values computed apart from the block, with the
+       previous marker and every sync header included
+     - The lane models and TX receiver (bit table), the model (byte parity) and the model
+       self-test (bit table in C), ``test-top-selftest-40g``, ``test-top-corner-40g``
+   * - 32 blocks of skew on one lane, lane reorder, no block lost or duplicated
+     - ``test-top-latency-40g``, every ``-40g`` test with random order and skew
+   * - A marker arriving in the middle of a frame on one lane
+     - ``test-top-corner-40g`` (long frames), ``test-top-noise-40g``
+   * - Lock loss in the middle of a frame, then relock with a new skew
+     - ``test-top-corner-40g``, ``test-top-kill-40g``
+   * - Latency at every TX request phase with the completing block on each PCS lane and with a
+       marker round next
+     - ``test-top-latency-40g``
+   * - Two events of one kind in one beat (two lanes timing out together, two invalid blocks in
+       one read-out pair), each counted
+     - ``test-top-corner-40g``
+   * - Every frame boundary pair in one beat
+     - ``test-top-corner-40g``, ``test-top-b2b-40g``
+   * - Mode changes 10GBASE-R to 40GBASE-R and back
+     - ``test-top-modes-40g``
+
+A proof of the deskew at small sizes is still planned.

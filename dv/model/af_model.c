@@ -22,6 +22,7 @@
 #define CLEAR_WINDOW   16
 #define HOST_AFTER_FIRE 12
 #define EVENT_HISTORY  256
+#define DESKEW_DEPTH   48
 
 enum { ARM_CLEAR, ARM_SET, ARM_UNKNOWN };
 enum { VERDICT_PENDING, VERDICT_PASS, VERDICT_FAIL };
@@ -53,6 +54,11 @@ struct entry {
   unsigned epoch;
 };
 
+struct counted_event {
+  unsigned long long cycle;
+  unsigned index;
+};
+
 struct counter {
   unsigned long long lo, hi;
   int free;
@@ -64,6 +70,31 @@ struct lane {
   int slips_reported, slips_expected, slip_waiting, slip_spare, seen;
   unsigned long long hist, gap, last_cycle;
 };
+
+/* 40GBASE-R marker lock and deskew FIFO of one physical lane */
+struct deskew_entry {
+  unsigned long long payload, cycle;
+  unsigned sync;
+  int mark;
+};
+
+struct am_lane {
+  int locked, pcs, candidate, misses, bip_check, storing, next_mark;
+  unsigned count;
+  unsigned char bip;
+  struct deskew_entry fifo[DESKEW_DEPTH];
+  unsigned head, len;
+};
+
+/* a block read out of the deskew, decoded in the cycle it reaches the decoder */
+struct read_entry {
+  unsigned long long payload, stamp, leave;
+  unsigned sync;
+};
+
+#define READ_QUEUE 64
+
+enum { ALIGN_IDLE, ALIGN_ATTEMPT, ALIGN_DONE };
 
 struct frame_rec {
   int verdict;
@@ -135,6 +166,7 @@ struct copy_frame {
   unsigned char *bytes;
   unsigned len, alt_len;
   unsigned rec;
+  int loose;
 };
 
 static struct {
@@ -165,10 +197,7 @@ static struct {
   unsigned ip_id;
 
   struct counter cnt[AF_NUM_COUNTERS];
-  struct {
-    unsigned long long cycle;
-    unsigned index;
-  } events[EVENT_HISTORY];
+  struct counted_event events[EVENT_HISTORY];
   unsigned event_next;
 
   unsigned seq_expected[AF_NUM_CHANNELS], seq_expected_prev[AF_NUM_CHANNELS];
@@ -179,6 +208,12 @@ static struct {
   long long block_index;
   unsigned long long block_cycle;
   struct rx_frame frame;
+
+  struct am_lane am[LANES];
+  int align, next_pcs, load_only, mode_settle, round_mark, last_slot, loose_close;
+  unsigned long long stamp, aggregate_hist, aligned_cycle, last_leave, block_clock;
+  struct read_entry reads[READ_QUEUE];
+  unsigned read_head, read_len;
 
   struct frame_rec *recs;
   unsigned rec_count, rec_cap;
@@ -656,6 +691,9 @@ static void parse(struct rx_frame *f)
   walk(f);
 }
 
+/* The specification does not say which beat in flight is the last of a frame closed by clearing
+   ENABLE, and the model finds a loss of signal only to the cycle, so in 40GBASE-R, where a beat
+   holds two blocks, the copy of such a frame may be a beat longer or shorter than the model's. */
 static void add_copy(struct rx_frame *f, int lock_close)
 {
   struct copy_frame *copy;
@@ -666,6 +704,8 @@ static void add_copy(struct rx_frame *f, int lock_close)
   copy->len = f->len;
   copy->alt_len = lock_close && f->len >= 8 ? f->len - 8 : f->len;
   copy->rec = f->rec;
+  copy->loose = m.loose_close && mode() == AF_MODE_40G;
+
 }
 
 static void sequence_update(struct frame_rec *rec)
@@ -825,6 +865,8 @@ static int terminate_length(unsigned type)
 
 static void invalid_block(const unsigned char *bytes, int control)
 {
+  note(2, "invalid %s block at cycle %llu, frame %s", control ? "control" : "sync header", m.block_cycle,
+       m.rx_state == RX_FRAME ? "open" : "closed");
   if (control)
     count_bool(AF_CNT_BLOCK_TYPE, enabled(), 1);
   if (!enabled())
@@ -951,6 +993,8 @@ static unsigned long long descramble(struct lane *ln, unsigned long long payload
   return out;
 }
 
+static void align_lost(unsigned long long found, int overflow);
+
 static void lose_lock(unsigned lane, int timeout)
 {
   struct lane *ln = &m.lanes[lane];
@@ -965,9 +1009,15 @@ static void lose_lock(unsigned lane, int timeout)
     ln->slip_waiting = ln->slips_reported;
   }
   if (mode() == AF_MODE_40G) {
-    count_maybe(AF_CNT_LOCK_LOSS(lane));
+    count(AF_CNT_LOCK_LOSS(lane));
     if (timeout)
-      count_maybe(AF_CNT_RX_TIMEOUT);
+      count(AF_CNT_RX_TIMEOUT);
+    note(1, "lane %u lost block lock%s", lane, timeout ? " (no signal)" : "");
+    m.am[lane].locked = 0;
+    m.am[lane].candidate = -1;
+    m.loose_close = timeout;
+    align_lost(timeout ? m.cycle : m.block_clock + 1, 0);
+    m.loose_close = 0;
     return;
   }
   count(AF_CNT_LOCK_LOSS(lane));
@@ -981,6 +1031,324 @@ static void lose_lock(unsigned lane, int timeout)
   }
 }
 
+
+/* ----------------------------------------------------------------------------------------------
+ * 40GBASE-R marker lock, deskew and read-out
+ * ---------------------------------------------------------------------------------------------- */
+
+/* BIP3 as byte parity: payload byte k bit i is block bit 2 + 8k + i, which feeds BIP3 bit i, and
+   the sync header bits 0 and 1 feed bits 3 and 4 */
+static unsigned char block_bip(unsigned long long payload, unsigned sync)
+{
+  unsigned char parity = 0;
+  int k;
+  for (k = 0; k < 8; k++)
+    parity ^= (unsigned char)(payload >> (8 * k));
+  parity ^= (unsigned char)((sync & 1u) << 3);
+  parity ^= (unsigned char)(((sync >> 1) & 1u) << 4);
+  return parity;
+}
+
+static unsigned marker_bip_pos(void)
+{
+  return m.am_bip_pos & 3u;
+}
+
+/* the PCS lane whose marker the block matches, or -1; the BIP bytes are not compared */
+static int marker_match(unsigned long long payload, unsigned sync)
+{
+  unsigned p = marker_bip_pos(), lane, i, k;
+  if (sync != 1)
+    return -1;
+  for (lane = 0; lane < LANES; lane++) {
+    int ok = 1;
+    for (i = 0, k = 0; i < 4 && ok; i++) {
+      unsigned byte, inverse, want;
+      if (i == p)
+        continue;
+      want = (m.am_marker[lane] >> (8 * k)) & 0xFFu;
+      byte = (unsigned)(payload >> (8 * i)) & 0xFFu;
+      inverse = (unsigned)(payload >> (8 * (i + 4))) & 0xFFu;
+      ok = byte == want && inverse == (~want & 0xFFu);
+      k++;
+    }
+    if (ok)
+      return (int)lane;
+  }
+  return -1;
+}
+
+static unsigned char marker_bip3(unsigned long long payload)
+{
+  return (unsigned char)(payload >> (8 * marker_bip_pos()));
+}
+
+static void flush_deskew(void)
+{
+  unsigned lane;
+  for (lane = 0; lane < LANES; lane++) {
+    m.am[lane].head = 0;
+    m.am[lane].len = 0;
+    m.am[lane].storing = 0;
+  }
+}
+
+static unsigned long long descramble_aggregate(unsigned long long payload)
+{
+  unsigned long long out = 0;
+  int i;
+  for (i = 0; i < 64; i++) {
+    unsigned long long bit = payload >> i & 1;
+    out |= (bit ^ (m.aggregate_hist >> 38 & 1) ^ (m.aggregate_hist >> 57 & 1)) << i;
+    m.aggregate_hist = (m.aggregate_hist << 1 | bit) & ((1ULL << 58) - 1);
+  }
+  return out;
+}
+
+/* every block that has reached the decoder by this cycle */
+static void decode_due(unsigned long long now)
+{
+  while (m.read_len && m.reads[m.read_head].leave <= now) {
+    struct read_entry *r = &m.reads[m.read_head];
+    unsigned long long plain = descramble_aggregate(r->payload);
+    m.read_head = (m.read_head + 1) % READ_QUEUE;
+    m.read_len--;
+    if (m.load_only) {
+      m.load_only = 0;
+      continue;
+    }
+    m.block_cycle = r->stamp;
+    m.block_index++;
+    if (r->sync != 1 && r->sync != 2)
+      count(AF_CNT_SYNC_HDR);
+    decode(plain, r->sync);
+  }
+}
+
+/* Alignment is lost in the cycle the loss is found, and no block leaves in that cycle. */
+static void align_lost(unsigned long long found, int overflow)
+{
+  if (m.align == ALIGN_DONE) {
+    while (m.read_len && m.reads[(m.read_head + m.read_len - 1) % READ_QUEUE].leave >= found)
+      m.read_len--;
+    decode_due(found);
+    count(AF_CNT_ALIGN_LOSS);
+    note(1, "alignment lost in cycle %llu%s", found, overflow ? " (overflow)" : "");
+    if (m.rx_state == RX_FRAME)
+      close_frame(CLOSE_LOCK);
+    m.rx_state = RX_IDLE;
+  } else if (m.align == ALIGN_ATTEMPT && overflow) {
+    count(AF_CNT_ALIGN_LOSS);
+    note(1, "alignment attempt overflows in cycle %llu", found);
+  }
+  m.read_len = 0;
+  flush_deskew();
+  m.align = ALIGN_IDLE;
+}
+
+/* An attempt starts once the four lanes hold marker lock on four PCS lanes and every lane, or
+   none, has had a marker slot within its last 40 blocks, so that all wait for the same round. */
+static void align_start(void)
+{
+  unsigned lane, seen = 0, recent = 0;
+  if (m.align != ALIGN_IDLE || mode() != AF_MODE_40G)
+    return;
+  for (lane = 0; lane < LANES; lane++) {
+    if (!m.lanes[lane].locked || !m.am[lane].locked)
+      return;
+    seen |= 1u << m.am[lane].pcs;
+    recent += m.am[lane].count < 40;
+  }
+  if (seen != 0xFu || (recent != 0 && recent != LANES))
+    return;
+  flush_deskew();
+  m.align = ALIGN_ATTEMPT;
+  note(1, "alignment attempt in cycle %llu", m.cycle);
+}
+
+/* Blocks leave in PCS lane order, up to two per cycle, and never wait to fill a beat. Each carries
+   the latest arrival of itself and every block read out before it. */
+static void read_out(void)
+{
+  int lane_of[LANES];
+  unsigned lane;
+
+  for (lane = 0; lane < LANES; lane++)
+    lane_of[m.am[lane].pcs] = (int)lane;
+  while (m.align == ALIGN_DONE) {
+    struct am_lane *a = &m.am[lane_of[m.next_pcs]];
+    struct deskew_entry *e;
+    struct read_entry *r;
+    unsigned long long leave;
+    int slot;
+
+    if (!a->len)
+      return;
+    e = &a->fifo[a->head];
+    if (m.last_slot == 0 && e->cycle + 1 <= m.last_leave) {
+      leave = m.last_leave;
+      slot = 1;
+    } else {
+      leave = e->cycle + 1 > m.last_leave + 1 ? e->cycle + 1 : m.last_leave + 1;
+      if (leave < m.aligned_cycle + 1)
+        leave = m.aligned_cycle + 1;
+      slot = 0;
+    }
+
+    /* the four blocks of a round agree on the mark after a marker slot */
+    if (m.next_pcs == 0)
+      m.round_mark = e->mark;
+    else if (e->mark != m.round_mark) {
+      note(1, "round not whole at the head");
+      align_lost(leave, 0);
+      return;
+    }
+
+    if (e->cycle > m.stamp)
+      m.stamp = e->cycle;
+    if (m.read_len == READ_QUEUE) {
+      report("deskew read queue full");
+      return;
+    }
+    r = &m.reads[(m.read_head + m.read_len) % READ_QUEUE];
+    r->payload = e->payload;
+    r->sync = e->sync;
+    r->stamp = m.stamp;
+    r->leave = leave;
+    m.read_len++;
+    m.last_leave = leave;
+    m.last_slot = slot;
+    a->head = (a->head + 1) % DESKEW_DEPTH;
+    a->len--;
+    m.next_pcs = (m.next_pcs + 1) % LANES;
+  }
+}
+
+/* Marker slots are not written. Each lane marks the first block it writes after a slot. */
+static void deskew_block(unsigned lane, unsigned long long payload, unsigned sync, unsigned long long cycle,
+                         int slot)
+{
+  struct am_lane *a = &m.am[lane];
+  struct deskew_entry *e;
+  unsigned other;
+
+  if (m.align == ALIGN_IDLE)
+    return;
+  if (!a->storing) {
+    if (!slot)
+      return;
+    a->storing = 1;
+    a->next_mark = 1;
+    for (other = 0; other < LANES; other++)
+      if (!m.am[other].storing)
+        return;
+    m.align = ALIGN_DONE;
+    m.aligned_cycle = cycle + 1;
+    m.next_pcs = 0;
+    m.last_leave = 0;
+    m.last_slot = 1;
+    m.load_only = 1;
+    m.stamp = 0;
+    m.read_len = 0;
+    note(1, "lanes aligned in cycle %llu", cycle + 1);
+    read_out();
+    return;
+  }
+  if (slot) {
+    a->next_mark = 1;
+    return;
+  }
+  if (a->len == DESKEW_DEPTH) {
+    note(1, "deskew FIFO of lane %u overflows", lane);
+    align_lost(cycle + 1, 1);
+    return;
+  }
+  e = &a->fifo[(a->head + a->len) % DESKEW_DEPTH];
+  e->payload = payload;
+  e->sync = sync;
+  e->cycle = cycle;
+  e->mark = a->next_mark;
+  a->next_mark = 0;
+  a->len++;
+  read_out();
+}
+
+/* one block of a lane that holds block lock in 40GBASE-R */
+static void am_block(unsigned lane, unsigned long long payload, unsigned sync, unsigned long long cycle)
+{
+  struct am_lane *a = &m.am[lane];
+  int match = marker_match(payload, sync), slot = 0;
+  unsigned char parity = block_bip(payload, sync);
+
+  if (!a->locked) {
+    if (a->candidate < 0) {
+      if (match >= 0) {
+        a->candidate = match;
+        a->count = 0;
+      }
+    } else if (++a->count == m.am_interval + 1) {
+      if (match == a->candidate) {
+        a->locked = 1;
+        a->pcs = match;
+        a->misses = 0;
+        a->bip_check = 0;
+        a->bip = parity;
+        note(1, "lane %u marker lock on PCS lane %d in cycle %llu", lane, match, cycle);
+      } else {
+        a->candidate = match;
+      }
+      a->count = 0;
+    }
+    return;
+  }
+
+  if (++a->count == m.am_interval + 1) {
+    slot = 1;
+    a->count = 0;
+    if (match == a->pcs) {
+      a->misses = 0;
+      if (a->bip_check && marker_bip3(payload) != a->bip)
+        count(AF_CNT_BIP(a->pcs));
+    } else if (++a->misses == 4) {
+      a->locked = 0;
+      a->candidate = match;
+      count(AF_CNT_AM_LOCK_LOSS);
+      note(1, "lane %u lost marker lock in cycle %llu", lane, cycle);
+      align_lost(cycle + 1, 0);
+      return;
+    }
+    a->bip_check = 1;
+    a->bip = parity;
+  } else {
+    a->bip ^= parity;
+  }
+  deskew_block(lane, payload, sync, cycle, slot);
+}
+
+static void reset_40g(void)
+{
+  unsigned lane;
+  memset(m.am, 0, sizeof m.am);
+  for (lane = 0; lane < LANES; lane++)
+    m.am[lane].candidate = -1;
+  m.align = ALIGN_IDLE;
+  m.read_len = 0;
+}
+
+unsigned afm_status(void)
+{
+  unsigned lane, status = 0;
+  for (lane = 0; lane < LANES; lane++) {
+    if (m.lanes[lane].locked)
+      status |= 1u << lane;
+    if (m.am[lane].locked)
+      status |= 1u << (AF_STATUS_AM_LOCK_SHIFT + lane);
+  }
+  if (m.align == ALIGN_DONE)
+    status |= AF_STATUS_ALIGNED;
+  return status;
+}
+
 void afm_rx_block(unsigned lane, unsigned long long payload, unsigned sync, unsigned long long cycle)
 {
   struct lane *ln;
@@ -989,6 +1357,11 @@ void afm_rx_block(unsigned lane, unsigned long long payload, unsigned sync, unsi
 
   if (cycle > m.cycle)
     m.cycle = cycle;
+  if (mode() == AF_MODE_40G && cycle != m.block_clock) {
+    decode_due(cycle);
+    align_start();
+  }
+  m.block_clock = cycle;
   m.block_cycle = cycle;
   if (lane >= LANES || (mode() != AF_MODE_40G && lane != 0))
     return;
@@ -1027,10 +1400,10 @@ void afm_rx_block(unsigned lane, unsigned long long payload, unsigned sync, unsi
   }
   ln->good++;
   if (!valid) {
-    if (mode() == AF_MODE_40G)
-      count_maybe(AF_CNT_SYNC_HDR);
-    else
+    /* in 40GBASE-R counted at decode */
+    if (mode() != AF_MODE_40G)
       count(AF_CNT_SYNC_HDR);
+    note(2, "lane %u invalid sync header %u at cycle %llu, %d in this window", lane, sync, cycle, ln->invalid + 1);
     if (++ln->invalid == 16)
       lost = 1;
   }
@@ -1039,14 +1412,21 @@ void afm_rx_block(unsigned lane, unsigned long long payload, unsigned sync, unsi
     ln->invalid = 0;
   }
   if (mode() == AF_MODE_40G) {
+    am_block(lane, payload, sync, cycle);
     if (lost)
       lose_lock(lane, 0);
     return;
   }
 
-  /* decode on lane 0 */
+  /* decode on lane 0; after a mode change its descrambler needs one block to fill */
   m.block_index++;
-  decode(plain, sync);
+  if (m.mode_settle) {
+    m.mode_settle--;
+    count_maybe(AF_CNT_BLOCK_TYPE);
+    count_maybe(AF_CNT_SEQUENCE);
+  } else {
+    decode(plain, sync);
+  }
   if (lost)
     lose_lock(lane, 0);
 }
@@ -1581,7 +1961,7 @@ int afm_tx_end(unsigned how, unsigned long long start_cycle)
          starts well after that has overtaken a queued order. */
       for (i = m.order_head; i < m.order_count; i++)
         if (m.orders[i].status == ORDER_WAITING && !order_optional(&m.orders[i]) &&
-            m.orders[i].trigger_cycle + HOST_AFTER_FIRE < start_cycle && mode() != AF_MODE_40G) {
+            m.orders[i].trigger_cycle + HOST_AFTER_FIRE + (mode() == AF_MODE_40G ? 3 : 0) < start_cycle) {
           report("host frame started in cycle %llu while order %u (trigger cycle %llu) was queued", start_cycle, i,
                  m.orders[i].trigger_cycle);
           result = 1;
@@ -1720,6 +2100,8 @@ static int copy_matches(const struct copy_frame *copy)
   if (!m.first_copy_done && m.copy_len > copy->len &&
       !memcmp(copy->bytes, m.copy_buf + m.copy_len - copy->len, copy->len))
     return 1;
+  if (copy->loose && m.copy_len + 16 >= copy->len && m.copy_len <= copy->len + 16)
+    return !memcmp(copy->bytes, m.copy_buf, m.copy_len < copy->len ? m.copy_len : copy->len);
   return m.copy_len == copy->alt_len && !memcmp(copy->bytes, m.copy_buf, copy->alt_len);
 }
 
@@ -1999,21 +2381,22 @@ static void ctrl_write(unsigned data, unsigned strb)
   }
   m.ctrl = value;
 
-  /* The 40GBASE-R receive path is not modelled, so its counters are taken as read. */
-  if (mode() == AF_MODE_40G) {
-    unsigned i;
-    static const unsigned lanes_only[] = {AF_CNT_SYNC_HDR, AF_CNT_BLOCK_TYPE, AF_CNT_RX_TIMEOUT,
-                                          AF_CNT_AM_LOCK_LOSS, AF_CNT_ALIGN_LOSS};
-    for (i = 0; i < sizeof lanes_only / sizeof lanes_only[0]; i++)
-      m.cnt[lanes_only[i]].free = 1;
-    for (i = 0; i < 4; i++) {
-      m.cnt[AF_CNT_LOCK_LOSS(i)].free = 1;
-      m.cnt[AF_CNT_BIP(i)].free = 1;
-    }
+  /* A mode change restarts marker lock and the lock search of lanes 1 to 3, and lane 0 keeps
+     its block lock. */
+  if ((m.ctrl & AF_CTRL_MODE_MASK) != held_mode) {
+    unsigned lane;
+    reset_40g();
+    for (lane = 1; lane < LANES; lane++)
+      memset(&m.lanes[lane], 0, sizeof m.lanes[lane]);
+    m.mode_settle = 1;
+    note(1, "mode %u", mode());
   }
   if (was_enabled && !enabled()) {
+    /* In 40GBASE-R the frame can end a beat either side of the model's (see add_copy). */
+    m.loose_close = 1;
     if (m.rx_state == RX_FRAME)
       close_frame(CLOSE_ERROR);
+    m.loose_close = 0;
     m.rx_state = RX_IDLE;
     cancel_unstarted();
     note(1, "datapath disabled");
@@ -2405,6 +2788,10 @@ void afm_cycle(unsigned long long cycle)
     if (ln->locked && ln->seen && cycle > ln->last_cycle + 64 && (lane == 0 || mode() == AF_MODE_40G))
       lose_lock(lane, 1);
   }
+  if (mode() == AF_MODE_40G) {
+    decode_due(cycle);
+    align_start();
+  }
   if ((cycle & 63) == 0)
     expire_orders();
 }
@@ -2452,6 +2839,7 @@ void afm_reset(void)
   m.tx_cut_allowed = 1;
   m.last_matched = -1;
   m.lat_min = 0xFFFFFFFFu;
+  reset_40g();
   note(1, "reset");
 }
 

@@ -55,6 +55,9 @@ int afm_copy_end(unsigned failed);
    for lack of room. Sticky until called again with zero. */
 void afm_copy_backpressure(unsigned applied);
 
+/* STATUS block lock, marker lock and ALIGNED as the model holds them */
+unsigned afm_status(void);
+
 /* counters and results */
 unsigned afm_counter(unsigned index);
 int afm_counter_check(unsigned index, unsigned value);

@@ -404,6 +404,156 @@ static int rules(void)
   return 2;
 }
 
+/* 40GBASE-R: the aggregate stream scrambled, dealt to four PCS lanes with markers every 16
+   blocks, carried on swapped and skewed physical lanes */
+#define AM_TEST_INTERVAL 15
+
+static const unsigned am_test_marker[4] = {0x477690, 0xE6C4F0, 0x9B65C5, 0x3D79A2};
+static const int am_physical_pcs[4] = {2, 0, 3, 1};
+static const int am_skew[4] = {3, 0, 5, 1};
+
+static unsigned long long am_lane_payload[4][4096];
+static unsigned am_lane_sync[4][4096];
+static unsigned am_lane_count[4];
+static unsigned char am_bip[4];
+static unsigned am_rounds;
+static unsigned long long am_scrambler = ~0ULL;
+static int am_bad_bip_lane = -1;
+
+/* BIP3 bit by bit as IEEE 802.3 Clause 82 tabulates it */
+static unsigned char am_bip_table(unsigned long long payload, unsigned sync)
+{
+  unsigned char bip = 0;
+  int bit;
+  for (bit = 0; bit < 66; bit++) {
+    unsigned value = bit < 2 ? (sync >> bit) & 1u : (unsigned)(payload >> (bit - 2)) & 1u;
+    int position = bit == 0 ? 3 : bit == 1 ? 4 : (bit - 2) % 8;
+    bip ^= (unsigned char)(value << position);
+  }
+  return bip;
+}
+
+static void am_push(int pcs, unsigned long long payload, unsigned sync)
+{
+  am_lane_payload[pcs][am_lane_count[pcs]] = payload;
+  am_lane_sync[pcs][am_lane_count[pcs]] = sync;
+  am_lane_count[pcs]++;
+  am_bip[pcs] ^= am_bip_table(payload, sync);
+}
+
+static void am_round(const unsigned long long plain[4], const unsigned sync[4])
+{
+  int pcs, i;
+  if (am_rounds % (AM_TEST_INTERVAL + 1) == 0) {
+    for (pcs = 0; pcs < 4; pcs++) {
+      unsigned char bip3 = am_bip[pcs];
+      unsigned long long marker = 0;
+      unsigned m = am_test_marker[pcs];
+      if (pcs == am_bad_bip_lane) {
+        bip3 ^= 0x10;
+        am_bad_bip_lane = -1;
+      }
+      for (i = 0; i < 3; i++) {
+        marker |= (unsigned long long)((m >> (8 * i)) & 0xFFu) << (8 * i);
+        marker |= (unsigned long long)(~(m >> (8 * i)) & 0xFFu) << (8 * (i + 4));
+      }
+      marker |= (unsigned long long)bip3 << 24 | (unsigned long long)(unsigned char)~bip3 << 56;
+      am_bip[pcs] = 0;
+      am_push(pcs, marker, 1);
+    }
+    am_rounds++;
+  }
+  for (pcs = 0; pcs < 4; pcs++) {
+    unsigned long long out = 0;
+    for (i = 0; i < 64; i++) {
+      unsigned long long bit = (plain[pcs] >> i & 1) ^ (am_scrambler >> 38 & 1) ^ (am_scrambler >> 57 & 1);
+      out |= bit << i;
+      am_scrambler = (am_scrambler << 1 | bit) & ((1ULL << 58) - 1);
+    }
+    am_push(pcs, out, sync[pcs]);
+  }
+  am_rounds++;
+}
+
+/* blocks in stream order, four at a time */
+static unsigned long long am_pending[4];
+static unsigned am_pending_sync[4];
+static int am_pending_count;
+
+static void am_block(unsigned long long plain, unsigned sync)
+{
+  am_pending[am_pending_count] = plain;
+  am_pending_sync[am_pending_count] = sync;
+  if (++am_pending_count == 4) {
+    am_round(am_pending, am_pending_sync);
+    am_pending_count = 0;
+  }
+}
+
+static void am_frame(const unsigned char *frame, unsigned length)
+{
+  static const unsigned char terminate[8] = {0x87, 0x99, 0xAA, 0xB4, 0xCC, 0xD2, 0xE1, 0xFF};
+  unsigned char last[8] = {0};
+  unsigned i;
+  am_block(0xD555555555555578ULL, 1);
+  for (i = 0; i + 8 <= length; i += 8)
+    am_block(block_of(frame + i), 2);
+  last[0] = terminate[length - i];
+  memcpy(last + 1, frame + i, length - i);
+  am_block(block_of(last), 1);
+  am_block(0x1E, 1);
+}
+
+/* each physical lane sends its skew in idle-looking garbage first, then its PCS lane */
+static void am_send(void)
+{
+  unsigned step, physical;
+  for (step = 0; step < am_lane_count[0] + 8; step++) {
+    for (physical = 0; physical < 4; physical++) {
+      int pcs = am_physical_pcs[physical];
+      long index = (long)step - am_skew[physical];
+      if (index < 0)
+        afm_rx_block(physical, 0x123456789ABCDEFULL * (step + 1), 2, cycle);
+      else if ((unsigned long)index < am_lane_count[pcs])
+        afm_rx_block(physical, am_lane_payload[pcs][index], am_lane_sync[pcs][index], cycle);
+    }
+    cycle += 3;
+  }
+}
+
+static void forty(void)
+{
+  unsigned char frame[256];
+  unsigned length, i, lane;
+
+  afm_reset();
+  reg_write(AF_AM_INTERVAL, AM_TEST_INTERVAL);
+  reg_write(AF_CTRL, AF_MODE_40G << AF_CTRL_MODE_SHIFT);
+  reg_write(AF_CTRL, AF_MODE_40G << AF_CTRL_MODE_SHIFT | AF_CTRL_ENABLE);
+  for (i = 0; i < 400; i++)
+    am_block(0x1E, 1);
+  length = udp_frame(frame, (const unsigned char *)"forty gigabit frame, two of them", 32);
+  am_frame(frame, length);
+  for (i = 0; i < 40; i++)
+    am_block(0x1E, 1);
+  am_bad_bip_lane = 2;
+  am_frame(frame, length);
+  for (i = 0; i < 80; i++)
+    am_block(0x1E, 1);
+  am_send();
+
+  check((afm_status() & 0x1FFu) == 0x1FFu, "40G lanes locked and aligned");
+  check(afm_counter_check(AF_CNT_RX_FRAMES, 2) == 0, "40G frames received");
+  check(afm_counter_check(AF_CNT_RX_PASS, 2) == 0, "40G frames passed");
+  for (lane = 0; lane < 4; lane++)
+    check(afm_counter_check(AF_CNT_BIP(lane), lane == 2) == 0, "one BIP error on PCS lane 2");
+  check(afm_counter_check(AF_CNT_AM_LOCK_LOSS, 0) == 0, "no marker lock loss");
+  for (i = 0; i < 2; i++) {
+    send_copy(frame, length);
+    check(afm_copy_end(i == 0) == 0, "40G frame copied");
+  }
+}
+
 int main(void)
 {
   static const unsigned char crc_vector[] = "123456789";
@@ -583,6 +733,7 @@ int main(void)
   check(afm_orders_seen() == 2, "orders seen");
 
   expected_errors += rules();
+  forty();
   check(afm_final() == expected_errors, "model error count");
   printf("selftest %s, %d failures\n", failures ? "FAILED" : "passed", failures);
   return failures ? 1 : 0;

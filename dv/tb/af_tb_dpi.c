@@ -110,6 +110,9 @@ unsigned tb_reg_const(unsigned which)
   case 6: return AF_HOST_TX_CAP_RESET;
   case 8: return AF_CNT_KILL;
   case 9: return AF_CNT_ORDER_GOOD;
+  case 10: return AF_CNT_BIP(0);
+  case 11: return AF_MARGIN_40G_RESET;
+  case 12: return AF_AM_INTERVAL_RESET;
   default: return 0xFFFFFFFFu;
   }
 }

@@ -1,6 +1,8 @@
 // Stand-in for the port engine in the testbench self-test: locks lane 0 and loops its blocks to TX
 `timescale 1ns / 1ps
-module af_t2t_top (
+module af_t2t_top
+  import af_tb_pkg::*;
+(
   input  logic              clk,
   input  logic              rst_n,
   input  logic [3:0][65:0]  rx_block,
@@ -59,6 +61,15 @@ module af_t2t_top (
   int good_headers;
   int skip_blocks;
   bit locked;
+
+  // With +LOOP40 the other three lanes lock too, and the TX lanes send the far end's dealt
+  // stream as it left, markers included, one round per request.
+  bit looping;
+  int side_good[4];
+  int side_skip[4];
+  bit side_locked[4];
+
+  initial looping = $test$plusargs("LOOP40");
   bit [57:0] rx_state;
   bit [57:0] tx_state;
   bit [65:0] fifo[$];
@@ -90,8 +101,27 @@ module af_t2t_top (
       tx_state = '1;
       fifo.delete();
       started = 0;
+      side_good = '{0, 0, 0, 0};
+      side_skip = '{0, 0, 0, 0};
+      side_locked = '{0, 0, 0, 0};
     end else begin
       rx_slip <= '0;
+      for (int lane = 1; lane < 4 && looping; lane++) begin
+        if (rx_valid[lane]) begin
+          if (side_skip[lane] > 0) begin
+            side_skip[lane]--;
+          end else if (rx_block[lane][1:0] == 2'b00 || rx_block[lane][1:0] == 2'b11) begin
+            side_good[lane] = 0;
+            if (!side_locked[lane]) begin
+              rx_slip[lane] <= 1'b1;
+              side_skip[lane] = 4;
+            end
+          end else if (!side_locked[lane]) begin
+            side_good[lane]++;
+            if (side_good[lane] == 64) side_locked[lane] = 1;
+          end
+        end
+      end
       if (rx_valid[0]) begin
         line = rx_block[0];
         if (skip_blocks > 0) begin
@@ -115,7 +145,13 @@ module af_t2t_top (
       end
 
       tx_valid <= tx_ready;
-      for (int lane = 0; lane < 4; lane++) begin
+      if (looping && tx_ready == 4'hF) begin
+        for (int lane = 0; lane < 4; lane++) begin
+          if (loop_queue[lane].size() == 0) tx_block[lane] <= error_line();
+          else tx_block[lane] <= loop_queue[lane].pop_front();
+        end
+      end
+      for (int lane = 0; lane < 4 && !looping; lane++) begin
         if (tx_ready[lane]) begin
           line = {56'h0, 8'h1E, 2'b01};
           if (lane == 0) begin

@@ -37,6 +37,7 @@ package af_tb_pkg;
   import "DPI-C" function int unsigned afm_orders_expected();
   import "DPI-C" function int unsigned afm_orders_seen();
   import "DPI-C" function int afm_final();
+  import "DPI-C" function int unsigned afm_status();
 `endif
 
   // register selectors, in the order of the list in af_tb_dpi.c
@@ -75,6 +76,9 @@ package af_tb_pkg;
   localparam int unsigned R_LAT_COUNT = 32;
   localparam int unsigned R_SEQ_EXPECTED = 33;
   localparam int unsigned R_SEQ_VALID = 34;
+  localparam int unsigned R_AM_MARKER = 35;
+  localparam int unsigned R_AM_INTERVAL = 36;
+  localparam int unsigned R_AM_BIP_POS = 37;
 
   function automatic int unsigned addr(int unsigned which, int unsigned index = 0);
     return tb_reg_addr(which, index);
@@ -101,6 +105,62 @@ package af_tb_pkg;
 
   localparam bit [1:0] SYNC_DATA = 2'b10;
   localparam bit [1:0] SYNC_CTRL = 2'b01;
+
+  // 40GBASE-R marker settings, as the tests program them
+  int unsigned am_interval = 16383;
+  int unsigned am_bip_pos = 3;
+  bit [23:0] am_marker[4] = '{24'h477690, 24'hE6C4F0, 24'h9B65C5, 24'h3D79A2};
+
+  // BIP3 by the bit table of IEEE 802.3 Clause 82: block bit 2 + 8k + i feeds bit i, and the two
+  // sync header bits feed bits 3 and 4
+  function automatic bit [7:0] bip3_of(bit [65:0] block);
+    bit [7:0] parity = '0;
+    for (int b = 0; b < 66; b++) begin
+      int position = (b == 0) ? 3 : (b == 1) ? 4 : (b - 2) % 8;
+      parity[position] ^= block[b];
+    end
+    return parity;
+  endfunction
+
+  function automatic bit [65:0] marker_block(int lane, bit [7:0] bip3);
+    bit [63:0] payload;
+    bit [23:0] bytes = am_marker[lane];
+    int position = am_bip_pos & 3;
+    int k = 0;
+    for (int i = 0; i < 4; i++) begin
+      if (i == position) begin
+        payload[8*i+:8] = bip3;
+        payload[8*(i+4)+:8] = ~bip3;
+      end else begin
+        payload[8*i+:8] = bytes[8*k+:8];
+        payload[8*(i+4)+:8] = ~bytes[8*k+:8];
+        k++;
+      end
+    end
+    return {payload, SYNC_CTRL};
+  endfunction
+
+  // a match ignores the two BIP bytes
+  function automatic bit marker_matches(bit [65:0] block, int lane);
+    bit [65:0] expected = marker_block(lane, 8'h00);
+    int position = am_bip_pos & 3;
+    expected[2+8*position+:8] = block[2+8*position+:8];
+    expected[2+8*(position+4)+:8] = block[2+8*(position+4)+:8];
+    return block == expected;
+  endfunction
+
+  function automatic int marker_lane(bit [65:0] block);
+    for (int l = 0; l < 4; l++) if (marker_matches(block, l)) return l;
+    return -1;
+  endfunction
+
+  function automatic bit [7:0] marker_bip3(bit [65:0] block);
+    return block[2+8*(am_bip_pos&3)+:8];
+  endfunction
+
+  function automatic bit [7:0] marker_bip7(bit [65:0] block);
+    return block[2+8*((am_bip_pos&3)+4)+:8];
+  endfunction
 
   // order templates of the tests
   localparam int ORDER_PRICE_OFF = 43;
@@ -504,6 +564,7 @@ package af_tb_pkg;
     int unsigned arm_epoch;
     longint done_cycle;
     longint start_cycle;
+    int done_lane;
     int orders;
     bit killed;
     bit may_fire;
@@ -519,6 +580,24 @@ package af_tb_pkg;
   trigger_rec_t triggers[int];
   frame_rec_t frames[int];
   int unsigned arm_epoch[int unsigned];
+
+  // 40GBASE-R far end. The source lane model deals scrambled blocks and markers to the PCS lane
+  // queues, the physical lane models take them, and what reaches rx_block is recorded by the
+  // aggregate index of each block for the noise check and the trigger cycles.
+  bit [65:0] pcs_queue[4][$];
+  longint pcs_queue_index[4][$];
+  longint lane_ticks[4];
+  bit lane_running[4];
+  longint arrival40[longint];
+  bit [65:0] received40[longint];
+  bit [65:0] plain40[longint];
+  int frame40[longint];
+  bit [63:0] mask40[longint];
+  int fault40[longint];
+  bit trace_noise;
+  bit [65:0] loop_queue[4][$];
+  bit loop40;
+  int burst40[longint];
 
   // what an order of each instrument and template must carry
   int unsigned entry_qty[int unsigned];
@@ -559,6 +638,7 @@ package af_tb_pkg;
     triggers[id].arm_epoch = arm_epoch.exists(instr) ? arm_epoch[instr] : 0;
     triggers[id].done_cycle = -1;
     triggers[id].start_cycle = -1;
+    triggers[id].done_lane = -1;
     triggers[id].orders = 0;
     triggers[id].killed = 0;
     triggers[id].may_fire = 1;

@@ -62,6 +62,75 @@ task automatic test_selftest();
   $finish;
 endtask
 
+// The 40GBASE-R lanes against the model's marker lock, deskew and decode, with the far end's
+// dealt stream looped to the TX receiver
+task automatic test_selftest40();
+  byte unsigned frame[$];
+  int sent_orders = 0;
+  int sent_host = 0;
+  int frame_id;
+  int no_ids[$];
+  int no_ends[$];
+  int unsigned status;
+
+  reset_block(5, 0);
+  dut_mode = 2;
+  tx40_first = 1;
+  tx40_bip_errors_expected = 1;
+`ifndef AF_TB_NO_MODEL
+  model_rx_only = 1;
+  afm_copy_backpressure(1);
+  afm_reg_write(addr(R_AM_INTERVAL), am_interval, 4'hF);
+  afm_reg_write(addr(R_CTRL), 32'h4, 4'hF);
+  afm_reg_write(addr(R_CTRL), 32'h5, 4'hF);
+  for (int i = 0; i < 40 && (afm_status() & 32'h1FF) != 32'h1FF; i++) repeat (3 * am_interval) @(posedge clk);
+  status = afm_status();
+  if ((status & 32'h1FF) != 32'h1FF) fail($sformatf("model never aligns the lanes, status %h", status));
+`endif
+  for (int i = 0; i < 48; i++) begin
+    frame_id = new_frame(0);
+    if (i % 3 == 0) begin
+      int trigger_id = new_trigger(frame_id, 32'h100 + i);
+      make_order_like(frame, 60 + 5 * i, trigger_id, 32'h100 + i, sent_orders, 0);
+      sent_orders++;
+    end else begin
+      make_host_frame(frame, 60 + 7 * i);
+      append_fcs(frame);
+      sent_host++;
+    end
+    u_lane0.send_frame(frame, frame_id, 12 + (i % 5), no_ids, no_ends);
+    if (i == 20) u_lane0.bip_flips[2] = 1;
+  end
+  wait_lane_idle();
+  repeat (3 * am_interval + 500) @(posedge clk);
+  if (orders_good != sent_orders) fail($sformatf("%0d order-like frames looped back, %0d sent", orders_good, sent_orders));
+  if (host_frames_seen != sent_host) fail($sformatf("%0d host-like frames looped back, %0d sent", host_frames_seen, sent_host));
+  if (tx40_bip_errors != 1) fail($sformatf("TX receiver found %0d BIP errors, one was sent", tx40_bip_errors));
+  if (tx40_markers < 3) fail($sformatf("TX receiver saw %0d marker rounds", tx40_markers));
+  foreach (frames[f]) if (frames[f].noise_hit) fail($sformatf("frame %0d marked as hit by noise on clean lanes", f));
+`ifndef AF_TB_NO_MODEL
+  begin
+    int unsigned expected[int];
+    expected[0] = 48;
+    expected[1] = 48;
+    expected[tb_reg_const(10) + 2] = 1;
+    for (int i = 0; i < tb_reg_const(2); i++) begin
+      int unsigned want = expected.exists(i) ? expected[i] : 0;
+      // lane lock losses, sync headers and block types are not part of this check
+      if (i == 3 || i == 4 || (i >= 13 && i <= 17) || i >= 24) continue;
+      if (afm_counter(i) != want) fail($sformatf("model counter %0d is %0d, expected %0d", i, afm_counter(i), want));
+    end
+  end
+`endif
+  tb_pcap_close();
+  $display("tb: selftest 40G: %0d order-like and %0d host-like frames looped back, %0d marker rounds, lanes %0d %0d %0d %0d, skews %0d %0d %0d %0d, %0d errors",
+           orders_good, host_frames_seen, tx40_markers, lane_order[0], lane_order[1], lane_order[2], lane_order[3],
+           lane_skew[0], lane_skew[1], lane_skew[2], lane_skew[3], error_count);
+  if (error_count != 0) $fatal(1, "tb: selftest failed");
+  $display("tb: PASS");
+  $finish;
+endtask
+
 // One triggering message gives one good order
 task automatic test_smoke();
   feed_frame frame;
@@ -152,7 +221,9 @@ task automatic test_kill();
   int unsigned instr = 32'h2000;
   byte unsigned host[$];
 
-  bring_up(128);
+  // With the 40GBASE-R margin of 128 bytes a 128-byte order waits for the end of its frame, so
+  // the cases that must start before the fault take a 256-byte template there.
+  bring_up((mode == 2) ? 256 : 128);
 
   // FCS
   arm(instr);
@@ -201,16 +272,19 @@ task automatic test_kill();
   frame.add_trigger(instr, 0, 50);
   frame.add_filler(400);
   frame.build();
+  // 40 bad headers in a row hold 16 in one window of 64 wherever the window starts
   u_lane0.fault_byte = 120;
   u_lane0.fault_kind = 6;
-  u_lane0.burst_length = 24;
+  u_lane0.burst_length = (mode == 2) ? 40 : 24;
   void'(send_feed(frame, 1));
   id = next_trigger - 1;
   settle();
   wait_lock();
   expect_outcome(id, NONE | KILLED, "lock loss mid-frame");
   read_counters();
-  if (counter_value[13] == 0) fail("header burst did not lose lock");
+  if (counter_value[13] + counter_value[14] + counter_value[15] + counter_value[16] == 0) begin
+    fail("header burst did not lose lock");
+  end
   instr++;
   arm(instr);
   id = trigger_frame(instr, 24, 0, frame_id);
@@ -287,11 +361,11 @@ task automatic test_kill();
   expect_outcome(id, KILLED, "deferred order on a bad FCS");
   instr++;
 
-  // cancel: ENABLE cleared while an order waits
+  // cancel: ENABLE cleared while an order waits, the frame long enough to be open then in 40G
   arm(instr);
   frame = new_feed(0);
   frame.add_trigger(instr, 0, 50);
-  frame.add_filler(600);
+  frame.add_filler((mode == 2) ? 1400 : 600);
   frame_id = send_feed(frame, 1);
   id = next_trigger - 1;
   while (triggers[id].done_cycle < 0) @(posedge clk);
@@ -354,6 +428,29 @@ task automatic test_kill();
   finish_test();
 endtask
 
+// a good order and a killed one, the short form of the kill test
+task automatic test_kill_smoke();
+  feed_frame frame;
+  int frame_id;
+  int id;
+
+  bring_up(256);
+  arm(32'h2100);
+  id = trigger_frame(32'h2100, 16, 0, frame_id);
+  settle();
+  expect_outcome(id, GOOD, "good order");
+  arm(32'h2101);
+  frame = new_feed(0);
+  frame.add_trigger(32'h2101, 0, 50);
+  frame.add_filler(300);
+  frame.bad_fcs = 1;
+  void'(send_feed(frame));
+  id = next_trigger - 1;
+  settle();
+  expect_outcome(id, KILLED, "deferred order on a bad FCS");
+  finish_test();
+endtask
+
 //----------------------------------------------------------------------------------------------
 // latency at every TX request phase
 //----------------------------------------------------------------------------------------------
@@ -400,7 +497,7 @@ task automatic test_latency();
     if (latency > 16) fail($sformatf("latency %0d cycles over the target of 16", latency));
   end
   $display("tb: latency %s over %0d orders at random TX request phases: min %0d, max %0d cycles (target 16)",
-           mode ? "25G" : "10G", count, minimum, maximum);
+           mode_name(), count, minimum, maximum);
   foreach (histogram[i]) if (histogram[i] != 0) line = {line, $sformatf(" %0d:%0d", i, histogram[i])};
   $display("tb: latency histogram (cycles:orders)%s, TX request phases seen %b", line, phases);
   if (phases != ((mode == 1) ? 8'b011 : 8'b111)) fail("latency not measured at every TX request phase");
@@ -412,6 +509,272 @@ task automatic test_latency();
   if (data != maximum) fail($sformatf("LAT_MAX %0d, measured %0d", data, maximum));
   reg_read(addr(R_LAT_COUNT), data);
   if (data != count) fail($sformatf("LAT_COUNT %0d, orders %0d", data, count));
+  finish_test();
+endtask
+
+//----------------------------------------------------------------------------------------------
+// 40GBASE-R latency: every TX request phase with the completing block on each PCS lane, the
+// latest lane the whole skew behind, and marker rounds due on TX
+//----------------------------------------------------------------------------------------------
+
+task automatic test_latency40();
+  int frame_id;
+  int id;
+  int count;
+  longint minimum = 1 << 30;
+  longint maximum = 0;
+  longint last = 0;
+  longint latency;
+  int unsigned data;
+  bit [2:0] phases[4];
+  int marker_next = 0;
+  bit marker_round;
+  int histogram[32];
+  string line = "";
+
+  if (!$value$plusargs("FRAMES=%d", count)) count = 240;
+  bring_up(60);
+  for (int i = 0; i < count; i++) arm(32'h3000 + i);
+  for (int i = 0; i < count; i++) begin
+    int phase = -1;
+    id = trigger_frame(32'h3000 + i, $urandom_range(1, 0) ? 0 : 8 + 4 * $urandom_range(12, 0), 0, frame_id);
+    wait_lane_idle();
+    await_order(id);
+    settle(40 + $urandom_range(63, 0));
+    tx_credit = real'($urandom_range(999, 0)) / 1000.0;
+    if (outcome(id) != 1) begin
+      fail($sformatf("latency trigger %0d gave no good order", id));
+      continue;
+    end
+    latency = triggers[id].start_cycle - triggers[id].done_cycle;
+    if (latency >= 0 && latency < 32) histogram[latency]++;
+    foreach (tx_request_cycles[r]) begin
+      if (tx_request_cycles[r] >= triggers[id].done_cycle) begin
+        phase = tx_request_cycles[r] - triggers[id].done_cycle;
+        break;
+      end
+    end
+    if (phase >= 0 && phase < 3 && triggers[id].done_lane >= 0) phases[triggers[id].done_lane][phase] = 1;
+    marker_round = 0;
+    foreach (tx40_marker_cycles[c]) begin
+      if (tx40_marker_cycles[c] >= triggers[id].done_cycle && tx40_marker_cycles[c] <= triggers[id].start_cycle) begin
+        marker_round = 1;
+      end
+    end
+    marker_next += marker_round;
+    if (latency < minimum) minimum = latency;
+    if (latency > maximum) maximum = latency;
+    last = latency;
+    if (latency > 16) begin
+      fail($sformatf("latency %0d cycles over the target of 16 (trigger cycle %0d, completing block on PCS lane %0d, TX phase %0d, %s TX marker round)",
+                     latency, triggers[id].done_cycle, triggers[id].done_lane, phase, marker_round ? "after a" : "no"));
+    end
+  end
+  $display("tb: latency 40G over %0d orders: min %0d, max %0d cycles (target 16), %0d with a TX marker round before the start",
+           count, minimum, maximum, marker_next);
+  foreach (histogram[i]) if (histogram[i] != 0) line = {line, $sformatf(" %0d:%0d", i, histogram[i])};
+  $display("tb: latency histogram (cycles:orders)%s, TX phases per PCS lane %b %b %b %b, skews %0d %0d %0d %0d", line,
+           phases[0], phases[1], phases[2], phases[3], lane_skew[0], lane_skew[1], lane_skew[2], lane_skew[3]);
+  foreach (phases[l]) if (phases[l] != 3'b111) fail($sformatf("latency not measured at every TX phase with the completing block on PCS lane %0d", l));
+  if (marker_next == 0) fail("no order had a TX marker round between its trigger and its start");
+  reg_read(addr(R_LAT_LAST), data);
+  if (data != last) fail($sformatf("LAT_LAST %0d, measured %0d", data, last));
+  reg_read(addr(R_LAT_MIN), data);
+  if (data != minimum) fail($sformatf("LAT_MIN %0d, measured %0d", data, minimum));
+  reg_read(addr(R_LAT_MAX), data);
+  if (data != maximum) fail($sformatf("LAT_MAX %0d, measured %0d", data, maximum));
+  reg_read(addr(R_LAT_COUNT), data);
+  if (data != count) fail($sformatf("LAT_COUNT %0d, orders %0d", data, count));
+  finish_test();
+endtask
+
+//----------------------------------------------------------------------------------------------
+// 40GBASE-R corner cases
+//----------------------------------------------------------------------------------------------
+
+task automatic corner40(inout int unsigned instr);
+  feed_frame frame;
+  int frame_id;
+  int id;
+  int closing;
+  int least = 0;
+
+  // a terminate followed by a start in the next block, with the pair at every PCS lane
+  counter_delta_start();
+  for (int length = 64; length < 96; length++) begin
+    frame = new_feed(7);
+    frame.add_filler(length - 54);
+    void'(send_feed(frame, 0, 1));
+    count_feed(frame);
+    if (frame.bytes.size() != length) fail($sformatf("boundary sweep frame of %0d bytes", frame.bytes.size()));
+  end
+  settle(200);
+  read_counters();
+  if (counter_delta(1) != 32 || counter_delta(2) != 0) begin
+    fail($sformatf("terminate-start sweep: RX_PASS %0d and RX_FAIL %0d of 32 frames", counter_delta(1), counter_delta(2)));
+  end
+
+  // a start that closes a frame without its terminate, the new frame's data in the next block
+  for (int k = 0; k < 8; k++) begin
+    frame = new_feed(8);
+    frame.add_filler(64 + 8 * k - 54);
+    frame.build();
+    u_lane0.fault_byte = 0;
+    u_lane0.fault_kind = 8;
+    closing = send_feed(frame, 1, 0);
+    arm(instr);
+    id = trigger_frame(instr, 8 * (k % 3), 0, frame_id);
+    settle(150);
+    expect_outcome(id, GOOD, $sformatf("trigger in the frame whose start closed an errored one, shift %0d", k));
+    instr++;
+  end
+
+  // long frames with late triggers, so that marker rounds arrive inside frames
+  for (int i = 0; i < 6; i++) begin
+    arm(instr);
+    id = trigger_frame(instr, 1400, 24, frame_id);
+    settle(100);
+    expect_outcome(id, GOOD, "trigger late in a 1,500-byte frame");
+    instr++;
+  end
+
+  // lock loss mid-frame on the least skewed lane, which comes back 32 blocks later
+  foreach (lane_skew[k]) if (lane_skew[k] < lane_skew[least]) least = k;
+  arm(instr);
+  frame = new_feed(0);
+  frame.add_trigger(instr, 0, 50);
+  frame.add_filler(1000);
+  frame_id = send_feed(frame);
+  id = next_trigger - 1;
+  counter_delta_start();
+  wait_lane_in_frame(least, frame_id);
+  lane_burst(least, 40, 32);
+  lane_skew[least] += 32;
+  settle();
+  wait_lock();
+  expect_outcome(id, NONE | KILLED, "lock loss mid-frame");
+  if (!frame_is_bad(frame_id)) fail("the header burst missed the frame");
+  read_counters();
+  if (counter_delta(13 + least) != 1) fail($sformatf("LOCK_LOSS[%0d] moved by %0d after a header burst", least, counter_delta(13 + least)));
+  if (counter_delta(19) == 0) fail("ALIGN_LOSS did not move after a lane lost lock");
+  instr++;
+  arm(instr);
+  id = trigger_frame(instr, 24, 0, frame_id);
+  settle();
+  expect_outcome(id, GOOD, "trigger after relock with 32 more blocks of skew");
+  instr++;
+
+  // two invalid headers in one read-out pair, then two lanes losing signal in the same cycle
+  arm(instr);
+  frame = new_feed(0);
+  frame.add_filler(16);
+  frame.add_trigger(instr, 0, 50);
+  frame.add_filler(200);
+  frame.build();
+  u_lane0.fault_byte = 100;
+  u_lane0.fault_kind = 5;
+  u_lane0.fault_pair = 1;
+  counter_delta_start();
+  void'(send_feed(frame, 1));
+  id = next_trigger - 1;
+  settle();
+  expect_outcome(id, NONE | KILLED, "two invalid headers in one beat");
+  read_counters();
+  if (counter_delta(3) != 2) fail($sformatf("SYNC_HDR moved by %0d for two invalid headers in one beat", counter_delta(3)));
+  instr++;
+  // both lanes' last blocks in the same cycle, so that both time out together
+  counter_delta_start();
+  u_lane3.credit = u_lane1.credit;
+  for (int i = 0; i < 100 && !(rx_valid[1] && rx_valid[3]); i++) after_edge();
+  if (!(rx_valid[1] && rx_valid[3])) fail("lanes 1 and 3 never send in the same cycle");
+  u_lane1.signal_lost = 1;
+  u_lane3.signal_lost = 1;
+  repeat (200) @(posedge clk);
+  u_lane1.signal_lost = 0;
+  u_lane3.signal_lost = 0;
+  settle();
+  wait_lock();
+  read_counters();
+  if (counter_delta(17) != 2) fail($sformatf("RX_TIMEOUT moved by %0d when two lanes lost signal together", counter_delta(17)));
+  if (counter_delta(14) != 1 || counter_delta(16) != 1) fail("LOCK_LOSS misses a lane that lost signal");
+  arm(instr);
+  id = trigger_frame(instr, 24, 0, frame_id);
+  settle();
+  expect_outcome(id, GOOD, "trigger after two lanes lost signal");
+  instr++;
+
+  // three markers missed on one lane keep marker lock, the fourth loses it
+  counter_delta_start();
+  u_lane2.markers_to_spoil = 3;
+  repeat (5 * (am_interval + 1) * 3) @(posedge clk);
+  read_counters();
+  if (counter_delta(18) != 0) fail($sformatf("AM_LOCK_LOSS moved by %0d after three missed markers", counter_delta(18)));
+  counter_delta_start();
+  u_lane2.markers_to_spoil = 4;
+  repeat (6 * (am_interval + 1) * 3) @(posedge clk);
+  wait_lock();
+  read_counters();
+  if (counter_delta(18) != 1) fail($sformatf("AM_LOCK_LOSS moved by %0d after four missed markers", counter_delta(18)));
+  if (counter_delta(19) != 1) fail($sformatf("ALIGN_LOSS moved by %0d after a marker lock loss", counter_delta(19)));
+  arm(instr);
+  id = trigger_frame(instr, 24, 0, frame_id);
+  settle();
+  expect_outcome(id, GOOD, "trigger after a marker lock loss");
+  instr++;
+
+  // one BIP error on each PCS lane
+  counter_delta_start();
+  u_lane0.bip_flips = '{1, 1, 1, 1};
+  repeat (3 * (am_interval + 1)) @(posedge clk);
+  read_counters();
+  for (int l = 0; l < 4; l++) begin
+    if (counter_delta(20 + l) != 1) fail($sformatf("BIP[%0d] moved by %0d after one BIP error", l, counter_delta(20 + l)));
+  end
+endtask
+
+//----------------------------------------------------------------------------------------------
+// mode changes 10GBASE-R to 40GBASE-R and back, with the datapath disabled
+//----------------------------------------------------------------------------------------------
+
+task automatic test_modes();
+  int frame_id;
+  int id;
+  int unsigned instr = 32'hE000;
+
+  bring_up(64);
+  arm(instr);
+  id = trigger_frame(instr, 16, 0, frame_id);
+  settle();
+  expect_outcome(id, GOOD, "order in 10GBASE-R");
+  instr++;
+
+  for (int step = 0; step < 2; step++) begin
+    reg_write(addr(R_CTRL), (mode << 1) | CTRL_HOST_TX_EN);
+    settle(100);
+    if (step == 0) begin
+      mode = 2;
+      am_interval = 255;
+      shuffle_lanes(32);
+      start_lanes40();
+      config_40g();
+    end else begin
+      mode = 0;
+      stop_lanes40();
+    end
+    reg_write(addr(R_CTRL), (mode << 1) | CTRL_HOST_TX_EN);
+    wait_lock();
+    enable();
+    arm(instr);
+    id = trigger_frame(instr, 16, 0, frame_id);
+    settle();
+    expect_outcome(id, GOOD, $sformatf("order after the change to %s", mode_name()));
+    instr++;
+    arm(instr);
+    id = trigger_frame(instr, 40, 300, frame_id);
+    settle();
+    expect_outcome(id, GOOD, $sformatf("deferred order after the change to %s", mode_name()));
+    instr++;
+  end
   finish_test();
 endtask
 
@@ -480,9 +843,11 @@ task automatic test_b2b();
   int matched = 0;
 
   bring_up(60);
-  u_lane1.start(lane_rate, 5);
-  u_lane2.start(lane_rate * 0.5, 0);
-  u_lane3.start(1.0, 33);
+  if (mode != 2) begin
+    u_lane1.start(lane_rate, 5);
+    u_lane2.start(lane_rate * 0.5, 0);
+    u_lane3.start(1.0, 33);
+  end
   table_command(32'h5000, OP_WRITE_ARM, 0, 10, 0);
   counter_delta_start();
   // 400 frames at a 12-byte gap, then 200 with a start in the block after each terminate
@@ -502,7 +867,7 @@ task automatic test_b2b();
   settle(500);
   read_counters();
   $display("tb: back-to-back %s: %0d frames, RX_PASS %0d, FEED_FRAMES %0d, MSG_MATCH %0d, LOOKUPS %0d, SEQ_GAP %0d",
-           mode ? "25G" : "10G", frames_sent, counter_delta(1), counter_delta(42), counter_delta(30), counter_delta(43),
+           mode_name(), frames_sent, counter_delta(1), counter_delta(42), counter_delta(30), counter_delta(43),
            counter_delta(28));
   if (counter_delta(1) != frames_sent) fail("RX_PASS misses frames");
   if (counter_delta(42) != frames_sent) fail("FEED_FRAMES misses frames");
@@ -538,15 +903,19 @@ task automatic test_noise();
     pool.push_back(32'h6000 + i);
   end
   u_lane0.allow_lane4 = 0;
-  u_lane0.ppm = 100.0;
-  u_lane0.gap_chance = 0.01;
   tx_rate = lane_rate * (1.0 - 100.0e-6);
-  u_lane0.header_error_rate = rate;
-  u_lane0.payload_error_rate = rate;
+  if (mode == 2) begin
+    lanes_noise(rate, rate, 0.01, 100.0, 20.0);
+  end else begin
+    u_lane0.ppm = 100.0;
+    u_lane0.gap_chance = 0.01;
+    u_lane0.header_error_rate = rate;
+    u_lane0.payload_error_rate = rate;
+  end
 
   // A zero margin starts orders early, so good ones may be killed but bad ones must never escape.
   if ($value$plusargs("MARGIN=%d", margin)) begin
-    reg_write(addr((mode == 1) ? R_MARGIN_25G : R_MARGIN_10G), margin);
+    reg_write(addr((mode == 2) ? R_MARGIN_40G : (mode == 1) ? R_MARGIN_25G : R_MARGIN_10G), margin);
     allow_good_kill = 1;
   end
 
@@ -584,11 +953,16 @@ task automatic test_noise();
     end
   join
   settle(1000);
+  if (mode == 2) lanes_noise(0.0, 0.0, 0.01, 100.0, 0.0);
   u_lane0.header_error_rate = 0.0;
   u_lane0.payload_error_rate = 0.0;
   foreach (frames[f]) if (frames[f].noise_hit) hit++;
+  if (mode == 2) begin
+    $display("tb: noise 40G: %0d line errors on four lanes, %0d markers hit", lane_errors(),
+             u_lane0.markers_hit + u_lane1.markers_hit + u_lane2.markers_hit + u_lane3.markers_hit);
+  end
   $display("tb: noise %s at %g per block: %0d frames, %0d hit, %0d triggers, %0d header and %0d payload errors, %0d good and %0d killed orders",
-           mode ? "25G" : "10G", rate, frame_count, hit, triggered, u_lane0.header_errors, u_lane0.payload_errors,
+           mode_name(), rate, frame_count, hit, triggered, u_lane0.header_errors, u_lane0.payload_errors,
            orders_good, orders_killed);
   $display("tb: noise: %0d killed orders carried fields changed by noise", noise_orders);
   finish_test();
@@ -709,14 +1083,20 @@ task automatic test_corner();
   settle();
   expect_outcome(id, GOOD, "frame after an ordered set");
   instr++;
+  // In 40GBASE-R the far end deals ahead of the lanes, so the ordered set goes in while 400
+  // characters of the frame are still to be dealt.
   arm(instr);
   frame = new_feed(0);
   frame.add_trigger(instr, 0, 50);
-  frame.add_filler(300);
+  frame.add_filler((mode == 2) ? 1200 : 300);
   void'(send_feed(frame, 1));
   id = next_trigger - 1;
-  while (triggers[id].done_cycle < 0) @(posedge clk);
-  repeat (10) @(posedge clk);
+  if (mode == 2) begin
+    while (u_lane0.char_value.size() > 400) @(posedge clk);
+  end else begin
+    while (triggers[id].done_cycle < 0) @(posedge clk);
+    repeat (10) @(posedge clk);
+  end
   u_lane0.send_raw(local_fault_block());
   settle();
   expect_outcome(id, NONE | KILLED, "frame closed by an ordered set");
@@ -774,7 +1154,9 @@ task automatic test_corner();
   end
   table_command(instr, OP_READ);
   reg_expect(addr(R_TT_RARM), 0, "TT_RARM after WRITE_KEEP races");
+  instr++;
 
+  if (mode == 2) corner40(instr);
   finish_test();
 endtask
 
@@ -793,11 +1175,15 @@ task automatic test_los();
   arm(32'h7800);
   frame = new_feed(0);
   frame.add_trigger(32'h7800, 0, 50);
-  frame.add_filler(600);
+
+  // Lane 0 can run 32 of its blocks ahead of the latest lane in 40GBASE-R, so the frame is long
+  // enough there for lane 0 to be still inside it when the trigger completes.
+  frame.add_filler((mode == 2) ? 1400 : 600);
   frame_id = send_feed(frame, 1);
   id = next_trigger - 1;
   while (triggers[id].done_cycle < 0) @(posedge clk);
-  repeat (30) @(posedge clk);
+  if (mode == 2) wait_lane_in_frame(0, frame_id);
+  else repeat (30) @(posedge clk);
   u_lane0.signal_lost = 1;
   repeat (300) @(posedge clk);
   expect_outcome(id, NONE | KILLED, "order waiting on a frame cut by loss of signal");
@@ -1004,6 +1390,7 @@ endtask
 
 task automatic bring_up_no_sync();
   reset_block(5, 1);
+  if (mode == 2) config_40g();
   u_lane0.char_value.delete();
   u_lane0.char_ctrl.delete();
   u_lane0.char_frame.delete();
@@ -1135,6 +1522,30 @@ task automatic test_regs();
   if (!data[0]) fail("MODE_IGNORED not set");
   reg_write(addr(R_FLAGS), 32'h1);
   reg_expect(addr(R_FLAGS), 0, "FLAGS after clearing MODE_IGNORED");
+
+  // marker registers are held while enabled, and AM_BIP_POS keeps its unused bit 2
+  if (mode == 2) begin
+    reg_expect(addr(R_MARGIN_40G), tb_reg_const(11), "MARGIN_40G after reset");
+    reg_write(addr(R_AM_INTERVAL), 77);
+    reg_write(addr(R_AM_BIP_POS), 1);
+    reg_write(addr(R_AM_MARKER, 2), 32'h0012_3456);
+    reg_expect(addr(R_AM_INTERVAL), am_interval, "AM_INTERVAL after a write while enabled");
+    reg_expect(addr(R_AM_MARKER, 2), am_marker[2], "AM_MARKER[2] after a write while enabled");
+    reg_read(addr(R_FLAGS), data);
+    if (!data[0]) fail("MODE_IGNORED not set by a marker register write while enabled");
+    reg_write(addr(R_FLAGS), 32'h1);
+    reg_write(addr(R_CTRL), (mode << 1) | CTRL_HOST_TX_EN);
+    reg_write(addr(R_AM_BIP_POS), 32'hFFFF_FFFC | am_bip_pos);
+    reg_expect(addr(R_AM_BIP_POS), 4 | am_bip_pos, "AM_BIP_POS with bit 2 set");
+    reg_write(addr(R_AM_MARKER, 3), 32'hFF00_0000 | am_marker[3]);
+    reg_expect(addr(R_AM_MARKER, 3), am_marker[3], "AM_MARKER[3] with bits above 23");
+    reg_write(addr(R_AM_INTERVAL), 32'h7_0000 | am_interval);
+    reg_expect(addr(R_AM_INTERVAL), am_interval, "AM_INTERVAL with bits above 15");
+    reg_expect(addr(R_FLAGS), 0, "FLAGS after marker writes while disabled");
+    reg_read(addr(R_STATUS), data);
+    if (data[9:8] != 2'b11 || data[7:4] != 4'hF) fail($sformatf("STATUS %h: the lanes lost alignment over an unused BIP_POS bit", data));
+    enable();
+  end
 
   // refused configuration
   reg_write(addr(R_MT_OFFSETS, 1), 32'h0010_0802);
@@ -1351,7 +1762,7 @@ task automatic test_random();
   join
   copy_stall = 0.0;
   settle(3000);
-  $display("tb: random %s: %0d frames, %0d good and %0d killed orders", mode ? "25G" : "10G", frame_count,
+  $display("tb: random %s: %0d frames, %0d good and %0d killed orders", mode_name(), frame_count,
            orders_good, orders_killed);
   finish_test();
 endtask
@@ -1359,9 +1770,12 @@ endtask
 task automatic run_test(input string name);
   case (name)
     "selftest": test_selftest();
+    "selftest40": test_selftest40();
     "smoke": test_smoke();
     "kill": test_kill();
-    "latency": test_latency();
+    "kill-smoke": test_kill_smoke();
+    "latency": if (mode == 2) test_latency40(); else test_latency();
+    "modes": test_modes();
     "prefcs": test_prefcs();
     "b2b": test_b2b();
     "noise": test_noise();

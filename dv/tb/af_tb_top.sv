@@ -135,10 +135,11 @@ module af_tb_top;
   real tx_credit = 0.5;
   bit tx_run;
 
+  // A lane requests at most every other cycle where the block rate allows it (all but 25GBASE-R).
   always @(posedge clk) begin
     if (tx_run) begin
       tx_credit += tx_rate;
-      if (tx_credit >= 1.0) begin
+      if (tx_credit >= 1.0 && !(tx_ready[0] && tx_rate < 0.5)) begin
         tx_credit -= 1.0;
         tx_ready <= '1;
       end else begin
@@ -211,6 +212,7 @@ module af_tb_top;
   int unsigned copy_failed;
 
   // RX gaps per lane
+  bit [3:0] rx_valid_before;
   int unsigned rx_gap[4];
   bit rx_seen[4];
 
@@ -229,16 +231,124 @@ module af_tb_top;
   bit tx_accept_lane4;
   int tx_preamble_left;
 
+  // MODE as the block holds it, and the 40GBASE-R receiver of the TX lanes
+  int dut_mode;
+  bit dut_enabled;
+  int tx_mode_settle;
+  bit tx_load_only;
+  bit tx40_locked;
+  bit tx40_first;
+  int tx40_rounds;
+  int tx40_early_rounds;
+  int unsigned tx40_markers;
+  bit [7:0] tx40_bip[4];
+  int unsigned tx40_bip_errors;
+  longint tx40_marker_cycles[$];
+  bit tx40_bip_errors_expected;
+
+  // the 40GBASE-R self-test runs the model on the RX lanes only
+  bit model_rx_only;
+
+  function automatic string mode_name();
+    return (mode == 2) ? "40G" : (mode == 1) ? "25G" : "10G";
+  endfunction
+
+  // the block holds MODE while enabled, and ignores the value 3
+  function automatic void note_ctrl_write(bit [31:0] data, bit [3:0] strb);
+    int written = data[2:1];
+    if (!strb[0]) return;
+    if (!dut_enabled && written != 3 && written != dut_mode) begin
+      dut_mode = written;
+      tx_mode_settle = 8;
+      tx40_locked = 0;
+      tx40_first = (written == 2);
+      tx40_early_rounds = 0;
+      for (int lane = 0; lane < 4; lane++) tx_idle_known[lane] = 0;
+    end
+    dut_enabled = data[0];
+  endfunction
+
+  // One round of the four TX lanes in 40GBASE-R: markers, their spacing and BIP, then the blocks
+  // in PCS lane order through the descrambler and decoder
+  function automatic void tx_round40();
+    bit [65:0] blocks[4];
+    int markers = 0;
+
+    if (tx_valid != 4'hF) begin
+      fail($sformatf("TX lanes answer apart in 40GBASE-R: tx_valid %b", tx_valid));
+      return;
+    end
+    for (int l = 0; l < 4; l++) begin
+      blocks[l] = tx_block[l];
+      if (marker_lane(blocks[l]) >= 0) markers++;
+    end
+
+    if (!tx40_locked) begin
+      if (markers == 4) begin
+        for (int l = 0; l < 4; l++) begin
+          if (marker_lane(blocks[l]) != l) fail($sformatf("TX lane %0d sends the marker of PCS lane %0d", l, marker_lane(blocks[l])));
+          if (tx40_first && marker_bip3(blocks[l]) != 0) begin
+            fail($sformatf("first TX marker round after entering 40GBASE-R has BIP3 %h on lane %0d", marker_bip3(blocks[l]), l));
+          end
+          if (marker_bip7(blocks[l]) != ~marker_bip3(blocks[l])) fail($sformatf("TX marker on lane %0d: BIP7 is not ~BIP3", l));
+          tx40_bip[l] = bip3_of(blocks[l]);
+        end
+        tx40_first = 0;
+        tx40_locked = 1;
+        tx40_rounds = 0;
+        tx40_markers++;
+        tx_load_only = 1;
+      end else if (markers != 0) begin
+        fail($sformatf("TX marker round with markers on %0d lanes", markers));
+      end else if (tx_mode_settle == 0) begin
+        tx40_early_rounds++;
+        if (tx40_early_rounds == 2) fail("TX data rounds before the first marker round in 40GBASE-R");
+      end
+      return;
+    end
+
+    if (tx40_rounds == am_interval) begin
+      for (int l = 0; l < 4; l++) begin
+        if (!marker_matches(blocks[l], l)) begin
+          fail($sformatf("TX lane %0d: no marker after %0d rounds, block %h", l, am_interval, blocks[l]));
+        end else begin
+          if (marker_bip3(blocks[l]) != tx40_bip[l]) begin
+            tx40_bip_errors++;
+            if (!tx40_bip_errors_expected) begin
+              fail($sformatf("TX lane %0d: marker BIP3 %h, computed %h", l, marker_bip3(blocks[l]), tx40_bip[l]));
+            end
+          end
+          if (marker_bip7(blocks[l]) != ~marker_bip3(blocks[l])) fail($sformatf("TX marker on lane %0d: BIP7 is not ~BIP3", l));
+        end
+        tx40_bip[l] = bip3_of(blocks[l]);
+      end
+      tx40_rounds = 0;
+      tx40_markers++;
+      tx40_marker_cycles.push_back(cycle);
+      if (tx40_marker_cycles.size() > 64) void'(tx40_marker_cycles.pop_front());
+      return;
+    end
+    if (markers != 0) fail($sformatf("TX marker in data round %0d of %0d", tx40_rounds + 1, am_interval));
+    for (int l = 0; l < 4; l++) tx40_bip[l] ^= bip3_of(blocks[l]);
+    tx40_rounds++;
+    for (int l = 0; l < 4; l++) tx_decode(blocks[l]);
+  endfunction
+
   function automatic void tx_frame_end(int how);
     int model_result;
     longint model_trigger;
     int model_kind;
 
+    model_result = 0;
+    model_trigger = -1;
+    model_kind = 0;
 `ifndef AF_TB_NO_MODEL
-    foreach (tx_frame[i]) afm_tx_byte(tx_frame[i]);
-    model_result = afm_tx_end(how, tx_start_cycle);
-    model_trigger = longint'(afm_last_trigger_cycle());
-    model_kind = afm_last_tx_kind();
+    if (!model_rx_only) begin
+      foreach (tx_frame[i]) afm_tx_byte(tx_frame[i]);
+      model_result = afm_tx_end(how, tx_start_cycle);
+      model_trigger = longint'(afm_last_trigger_cycle());
+      model_kind = afm_last_tx_kind();
+    end
     if (model_result != 0) begin
       fail($sformatf("model rejects TX frame of %0d bytes ended by %s, started in cycle %0d", tx_frame.size(),
                      how ? "an error block" : "a terminate", tx_start_cycle));
@@ -284,6 +394,12 @@ module af_tb_top;
       tx_scramble_state = {tx_scramble_state[56:0], line[i+2]};
     end
     block_type = payload[7:0];
+
+    // after a mode change or a marker lock the first block only loads the descrambler
+    if (tx_load_only) begin
+      tx_load_only = 0;
+      return;
+    end
 
     if (line[1:0] == SYNC_DATA) begin
       if (!tx_in_frame) begin
@@ -389,6 +505,11 @@ module af_tb_top;
       tx_idles_after = 2;
       tx_idles_needed = 0;
       for (int lane = 0; lane < 4; lane++) tx_idle_known[lane] = 0;
+      dut_mode = 0;
+      dut_enabled = 0;
+      tx40_locked = 0;
+      tx_load_only = 0;
+      tx_mode_settle = 0;
     end
 
     if (verbose > 2) begin
@@ -404,6 +525,7 @@ module af_tb_top;
 `ifndef AF_TB_NO_MODEL
       if (write_wait_b) afm_reg_write(write_addr_held, write_data_held, write_strb_held);
 `endif
+      if (write_wait_b && write_addr_held == addr(R_CTRL)) note_ctrl_write(write_data_held, write_strb_held);
       write_wait_b = 0;
       if (s_axil_bvalid && s_axil_bready) begin
         bresp_seen = s_axil_bresp;
@@ -487,7 +609,15 @@ module af_tb_top;
       end
     end
 
-    if (!in_reset && mode != 2 && rx_slip[3:1] != 0) fail("rx_slip on an unused lane");
+    if (!in_reset && dut_mode != 2 && rx_slip[3:1] != 0) fail("rx_slip on an unused lane");
+
+    // the interface's spacing of valid blocks in 40GBASE-R, kept by the lane models
+    for (int lane = 0; lane < 4; lane++) begin
+      if (dut_mode == 2 && rx_valid[lane] && rx_valid_before[lane]) begin
+        fail($sformatf("lane model sends valid blocks on lane %0d in adjacent cycles", lane));
+      end
+    end
+    rx_valid_before = rx_valid;
 
     // a slip answers an invalid header, so none can come before a block has arrived since reset
     for (int lane = 0; lane < 4; lane++) begin
@@ -515,9 +645,17 @@ module af_tb_top;
     end
     if (!in_reset) begin
       // The request of the last cycle in reset may still be answered with the raw error block.
-      if (tx_valid[0] && !(first_cycle_out && tx_block[0] == error_block())) tx_decode(tx_block[0]);
+      if (tx_mode_settle > 0) tx_mode_settle--;
+      if (dut_mode == 2) begin
+        if (tx_valid != 0) tx_round40();
+      end else if (tx_valid[0] && tx_mode_settle > 0) begin
+        tx_load_only = 1;
+        tx_decode(tx_block[0]);
+      end else if (tx_valid[0] && !(first_cycle_out && tx_block[0] == error_block())) begin
+        tx_decode(tx_block[0]);
+      end
       for (int lane = 1; lane < 4; lane++) begin
-        if (tx_valid[lane] && mode != 2 && !(first_cycle_out && tx_block[lane] == error_block())) begin
+        if (tx_valid[lane] && dut_mode != 2 && tx_mode_settle == 0 && !(first_cycle_out && tx_block[lane] == error_block())) begin
           if (!tx_idle_known[lane]) begin
             tx_idle_lane[lane] = tx_block[lane];
             tx_idle_known[lane] = 1;
@@ -692,15 +830,112 @@ module af_tb_top;
     table_command(instr, OP_WRITE_ARM, template_index, quantity);
   endtask
 
+  // In 40GBASE-R the link is up once all four lanes hold block and marker lock and are aligned.
   task automatic wait_lock();
     int unsigned status;
-    for (int i = 0; i < 3000; i++) begin
+    int tries = (dut_mode == 2) ? am_interval + 1500 : 3000;
+    for (int i = 0; i < tries; i++) begin
       reg_read(addr(R_STATUS), status);
-      if (status[0]) return;
+      if (dut_mode != 2 && status[0]) return;
+      if (dut_mode == 2 && status[3:0] == 4'hF && status[7:4] == 4'hF && status[8] && status[9]) return;
       repeat (8) @(posedge clk);
     end
-    fail("lane 0 never locks");
+    if (dut_mode == 2) fail($sformatf("the 40GBASE-R lanes never align, STATUS %h", status));
+    else fail("lane 0 never locks");
   endtask
+
+  // marker settings, written while the datapath is disabled
+  task automatic config_40g();
+    reg_write(addr(R_AM_INTERVAL), am_interval);
+    reg_write(addr(R_AM_BIP_POS), am_bip_pos);
+    for (int l = 0; l < 4; l++) reg_write(addr(R_AM_MARKER, l), am_marker[l]);
+  endtask
+
+  // The far end in 40GBASE-R: physical lane k carries PCS lane order[k] with its own skew in
+  // blocks and its own bit position.
+  int lane_order[4] = '{0, 1, 2, 3};
+  int lane_skew[4];
+
+  // back to one lane: lane 0 encodes on its own again and the others fall silent
+  task automatic stop_lanes40();
+    u_lane0.pcs40 = 0;
+    u_lane0.source40 = 0;
+    u_lane1.pcs40 = 0;
+    u_lane2.pcs40 = 0;
+    u_lane3.pcs40 = 0;
+    u_lane1.active = 0;
+    u_lane2.active = 0;
+    u_lane3.active = 0;
+    u_lane0.allow_lane4 = 1;
+    lane_running = '{0, 0, 0, 0};
+  endtask
+
+  // line faults on one physical lane
+  task automatic lane_burst(input int lane, input int blocks, input int skew_change = 0);
+    case (lane)
+      0: begin u_lane0.header_burst = blocks; u_lane0.add_skew(skew_change); end
+      1: begin u_lane1.header_burst = blocks; u_lane1.add_skew(skew_change); end
+      2: begin u_lane2.header_burst = blocks; u_lane2.add_skew(skew_change); end
+      default: begin u_lane3.header_burst = blocks; u_lane3.add_skew(skew_change); end
+    endcase
+  endtask
+
+  // One ppm offset for the link and a small one of each lane's own, which the two-block bound
+  // between lanes absorbs.
+  task automatic lanes_noise(input real header_rate, input real payload_rate, input real gap, input real ppm,
+                             input real ppm_spread);
+    u_lane0.header_error_rate = header_rate;
+    u_lane1.header_error_rate = header_rate;
+    u_lane2.header_error_rate = header_rate;
+    u_lane3.header_error_rate = header_rate;
+    u_lane0.payload_error_rate = payload_rate;
+    u_lane1.payload_error_rate = payload_rate;
+    u_lane2.payload_error_rate = payload_rate;
+    u_lane3.payload_error_rate = payload_rate;
+    u_lane0.gap_chance = gap;
+    u_lane1.gap_chance = gap;
+    u_lane2.gap_chance = gap;
+    u_lane3.gap_chance = gap;
+    u_lane0.ppm = ppm + ppm_spread * ($urandom_range(200, 0) - 100) / 100.0;
+    u_lane1.ppm = ppm + ppm_spread * ($urandom_range(200, 0) - 100) / 100.0;
+    u_lane2.ppm = ppm + ppm_spread * ($urandom_range(200, 0) - 100) / 100.0;
+    u_lane3.ppm = ppm + ppm_spread * ($urandom_range(200, 0) - 100) / 100.0;
+  endtask
+
+  function automatic int unsigned lane_errors();
+    return u_lane0.header_errors + u_lane1.header_errors + u_lane2.header_errors + u_lane3.header_errors
+           + u_lane0.payload_errors + u_lane1.payload_errors + u_lane2.payload_errors + u_lane3.payload_errors;
+  endfunction
+
+  task automatic start_lanes40();
+    $display("tb: 40G physical lanes 0 to 3 carry PCS lanes %0d %0d %0d %0d with skews %0d %0d %0d %0d blocks", lane_order[0],
+             lane_order[1], lane_order[2], lane_order[3], lane_skew[0], lane_skew[1], lane_skew[2], lane_skew[3]);
+    u_lane0.pcs40 = 1;
+    u_lane1.pcs40 = 1;
+    u_lane2.pcs40 = 1;
+    u_lane3.pcs40 = 1;
+    u_lane0.allow_lane4 = 0;
+    u_lane0.pcs_lane = lane_order[0];
+    u_lane1.pcs_lane = lane_order[1];
+    u_lane2.pcs_lane = lane_order[2];
+    u_lane3.pcs_lane = lane_order[3];
+    u_lane0.start_source40();
+
+    // lane 0 keeps its bit position when the mode changes under it
+    u_lane0.start(lane_rate, u_lane0.active ? u_lane0.bit_offset : 1 + $urandom_range(64, 0), lane_skew[0]);
+    u_lane1.start(lane_rate, 1 + $urandom_range(64, 0), lane_skew[1]);
+    u_lane2.start(lane_rate, 1 + $urandom_range(64, 0), lane_skew[2]);
+    u_lane3.start(lane_rate, 1 + $urandom_range(64, 0), lane_skew[3]);
+  endtask
+
+  // a random order other than the straight one, and random skews up to the given one
+  function automatic void shuffle_lanes(int max_skew);
+    do begin
+      lane_order.shuffle();
+    end while (lane_order[0] == 0 && lane_order[1] == 1 && lane_order[2] == 2);
+    foreach (lane_skew[k]) lane_skew[k] = $urandom_range(max_skew, 0);
+    lane_skew[$urandom_range(3, 0)] = 0;
+  endfunction
 
   task automatic enable(input bit host_tx = 1);
     reg_write(addr(R_CTRL), (mode << 1));
@@ -771,6 +1006,7 @@ module af_tb_top;
     config_feed();
     load_template(0, template_length);
     if (verbose > 0) $display("tb: cycle %0d: configured", cycle);
+    if (mode == 2) config_40g();
     reg_write(addr(R_CTRL), (mode << 1));
     wait_lock();
     if (verbose > 0) $display("tb: cycle %0d: lane 0 locked", cycle);
@@ -896,8 +1132,33 @@ module af_tb_top;
     feed_sequence[frame.channel] += frame.messages.size();
   endfunction
 
+  // In 40GBASE-R the dealt blocks still have to cross the lanes and their skew.
   task automatic wait_lane_idle();
+    longint dealt;
     while (!u_lane0.idle_now()) @(posedge clk);
+    if (u_lane0.source40) begin
+      dealt = u_lane0.generated_blocks;
+      while (u_lane0.source40 && u_lane0.next_check < dealt) @(posedge clk);
+    end
+  endtask
+
+  function automatic longint lane_last_index(input int lane);
+    case (lane)
+      0: return u_lane0.last_index;
+      1: return u_lane1.last_index;
+      2: return u_lane2.last_index;
+      default: return u_lane3.last_index;
+    endcase
+  endfunction
+
+  // until the physical lane has sent a block of the frame
+  task automatic wait_lane_in_frame(input int lane, input int frame_id);
+    for (int i = 0; i < 4000; i++) begin
+      longint index = lane_last_index(lane);
+      if (frame40.exists(index) && frame40[index] == frame_id) return;
+      @(posedge clk);
+    end
+    fail($sformatf("lane %0d never sent a block of frame %0d", lane, frame_id));
   endtask
 
   // wait for the lane, the queue and the TX side to go quiet
@@ -965,7 +1226,7 @@ module af_tb_top;
     $display("tb: LAT_COUNT %0d", data);
     tb_pcap_close();
     $display("tb: %s %s: %0d good orders, %0d killed, %0d host frames on TX, %0d copies (%0d flagged), %0d errors",
-             test_name, mode ? "25G" : "10G", orders_good, orders_killed, host_frames_seen, copy_frames,
+             test_name, mode_name(), orders_good, orders_killed, host_frames_seen, copy_frames,
              copy_failed, error_count);
     if (error_count != 0) $fatal(1, "tb: %s failed with %0d errors", test_name, error_count);
     $display("tb: PASS");
@@ -980,16 +1241,33 @@ module af_tb_top;
     if (!$value$plusargs("WATCHDOG=%d", watchdog_cycles)) watchdog_cycles = 200000;
     if (!$value$plusargs("PCAP=%s", pcap_path)) pcap_path = "";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    loop40 = $test$plusargs("LOOP40");
+    trace_noise = $test$plusargs("TRACE_NOISE");
     void'($urandom(seed));
     lane_rate = (mode == 1) ? 0.9765625 : 0.390625;
     tx_rate = lane_rate;
     tx_run = 1;
+    if (mode == 2) begin
+      int max_skew;
+      if (!$value$plusargs("AM_INTERVAL=%d", am_interval)) am_interval = 255;
+      if (!$value$plusargs("SKEW=%d", max_skew)) max_skew = 32;
+      if (!$value$plusargs("AM_BIP_POS=%d", am_bip_pos)) am_bip_pos = 3;
+      if ($test$plusargs("AM_CUSTOM")) am_marker = '{24'h1A2B3C, 24'h4D5E6F, 24'h708192, 24'hA3B4C5};
+      shuffle_lanes(max_skew);
+
+      // the latest lane the whole skew behind the others
+      if ($test$plusargs("MAX_SKEW")) begin
+        lane_skew = '{0, 0, 0, 0};
+        lane_skew[$urandom_range(3, 0)] = 32;
+      end
+    end
     if (pcap_path != "" && tb_pcap_open(pcap_path) != 0) fail($sformatf("cannot open %s", pcap_path));
 `ifndef AF_TB_NO_MODEL
     if (!$value$plusargs("MODEL_VERBOSE=%d", verbose)) verbose = 0;
     afm_set_verbose(verbose);
 `endif
-    u_lane0.start(lane_rate, 1 + $urandom_range(64, 0));
+    if (mode == 2) start_lanes40();
+    else u_lane0.start(lane_rate, 1 + $urandom_range(64, 0));
     run_test(test_name);
   end
 

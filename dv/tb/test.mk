@@ -44,6 +44,19 @@ test-top-selftest: $(TB_LIB).so
 	  echo "check_pcap.sh passed a capture with bad UDP checksums"; exit 1; fi
 	grep -q 'UDP checksum' $(TB_BUILD)/selftest/bad_check.log
 
+# The 40GBASE-R lane models and TX receiver against the model, looped through the stand-in. It
+# is listed with the model's tests, because the Verilator runs build the stand-in without the model.
+test-top-selftest-40g: $(TB_LIB).so $(TB_MODEL_LIB)
+	mkdir -p $(TB_BUILD)/selftest-40g
+	$(call sim_run,af_tb_top,dv/tb/af_tb_selftest.f,3,af_t2t_top,$(call sim_dpi,$(TB_LIB)) \
+	  $(call sim_dpi,$(basename $(TB_MODEL_LIB))) $(call sim_plusarg,TEST=selftest40) $(call sim_plusarg,MODE=2) \
+	  $(call sim_plusarg,SEED=3) $(call sim_plusarg,LOOP40=1) \
+	  $(call sim_plusarg,PCAP=$(TB_BUILD)/selftest-40g/tx.pcap)) > $(TB_BUILD)/selftest-40g/sim.log 2>&1 || \
+	  { grep -m 40 -i 'error\|fatal\|^tb:' $(TB_BUILD)/selftest-40g/sim.log; exit 1; }
+	grep '^tb:' $(TB_BUILD)/selftest-40g/sim.log
+	grep -q '^tb: PASS' $(TB_BUILD)/selftest-40g/sim.log
+	bash dv/tb/check_pcap.sh $(TB_BUILD)/selftest-40g/tx.pcap 16
+
 test-top-smoke-10g: $(TB_DEPS)
 	$(call tb_sim,smoke-10g,smoke,0,11,)
 	$(call tb_pcap,smoke-10g,1)
@@ -51,6 +64,79 @@ test-top-smoke-10g: $(TB_DEPS)
 test-top-smoke-25g: $(TB_DEPS)
 	$(call tb_sim,smoke-25g,smoke,1,12,)
 	$(call tb_pcap,smoke-25g,1)
+
+# 40GBASE-R: lanes swapped with up to 32 blocks of skew, markers every 256 blocks unless a test
+# says otherwise
+test-top-smoke-40g: $(TB_DEPS)
+	$(call tb_sim,smoke-40g,smoke,2,13,)
+	$(call tb_pcap,smoke-40g,1)
+
+test-top-kill-smoke-40g: $(TB_DEPS)
+	$(call tb_sim,kill-smoke-40g,kill-smoke,2,23,)
+	$(call tb_pcap,kill-smoke-40g,1)
+
+test-top-kill-40g: $(TB_DEPS)
+	$(call tb_sim,kill-40g,kill,2,24,)
+	$(call tb_pcap,kill-40g,5)
+
+# the marker interval, positions and bytes at their reset values
+test-top-smoke-amreset-40g: $(TB_DEPS)
+	$(call tb_sim,smoke-amreset-40g,smoke,2,14,$(call sim_plusarg,AM_INTERVAL=16383) $(call sim_plusarg,WATCHDOG=400000))
+	$(call tb_pcap,smoke-amreset-40g,1)
+
+test-top-regs-40g: $(TB_DEPS)
+	$(call tb_sim,regs-40g,regs,2,124,)
+
+# markers every 128 rounds, so that some triggers meet a TX marker round, and one lane 32 blocks late
+test-top-latency-40g: $(TB_DEPS)
+	$(call tb_sim,latency-40g,latency,2,7,$(call sim_plusarg,AM_INTERVAL=127) $(call sim_plusarg,MAX_SKEW=1))
+	$(call tb_pcap,latency-40g,200)
+
+test-top-b2b-40g: $(TB_DEPS)
+	$(call tb_sim,b2b-40g,b2b,2,53,)
+
+test-top-noise-40g: $(TB_DEPS)
+	$(call tb_sim,noise-40g,noise,2,67,$(TB_NOISE))
+	$(call tb_pcap,noise-40g,1000)
+
+test-top-noise-stress-40g: $(TB_DEPS)
+	$(call tb_sim,noise-stress-40g,noise,2,68,$(TB_STRESS))
+	$(call tb_pcap,noise-stress-40g,1000)
+
+test-top-noise-margin0-40g: $(TB_DEPS)
+	$(call tb_sim,noise-margin0-40g,noise,2,69,$(TB_STRESS) $(call sim_plusarg,MARGIN=0))
+	$(call tb_pcap,noise-margin0-40g,1000)
+
+# BIP3 in byte 1 and marker bytes of our own
+test-top-corner-40g: $(TB_DEPS)
+	$(call tb_sim,corner-40g,corner,2,73,$(call sim_plusarg,WATCHDOG=600000) $(call sim_plusarg,AM_BIP_POS=1) \
+	  $(call sim_plusarg,AM_CUSTOM=1))
+	$(call tb_pcap,corner-40g,100)
+
+test-top-los-40g: $(TB_DEPS)
+	$(call tb_sim,los-40g,los,2,83,)
+	$(call tb_pcap,los-40g,1)
+
+test-top-host-40g: $(TB_DEPS)
+	$(call tb_sim,host-40g,host,2,93,$(call sim_plusarg,WATCHDOG=400000))
+	$(call tb_pcap,host-40g,20)
+
+test-top-reset-40g: $(TB_DEPS)
+	$(call tb_sim,reset-40g,reset,2,103,)
+	$(call tb_pcap,reset-40g,4)
+
+test-top-hitless-40g: $(TB_DEPS)
+	$(call tb_sim,hitless-40g,hitless,2,113,$(call sim_plusarg,WATCHDOG=400000))
+	$(call tb_pcap,hitless-40g,32)
+
+test-top-random-40g: $(TB_DEPS)
+	$(call tb_sim,random-40g,random,2,133,$(call sim_plusarg,WATCHDOG=4000000) $(call sim_plusarg,FRAMES=3000))
+	$(call tb_pcap,random-40g,250)
+
+# starts in 10GBASE-R, changes to 40GBASE-R and back
+test-top-modes-40g: $(TB_DEPS)
+	$(call tb_sim,modes-40g,modes,0,141,)
+	$(call tb_pcap,modes-40g,5)
 
 test-top-kill-10g: $(TB_DEPS)
 	$(call tb_sim,kill-10g,kill,0,21,)
