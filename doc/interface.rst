@@ -227,11 +227,12 @@ in. Lane 0 keeps its block lock across a mode change. Lanes 1 to 3 search for lo
 lock without counting in ``LOCK_LOSS`` or ``AM_LOCK_LOSS``.
 
 While ``ENABLE`` is low, block lock still runs, but no frame is opened: a frame open when
-``ENABLE`` falls is closed with an error and fails. Clearing ``ENABLE`` cancels every order that
-has not started (``CANCEL`` counts each). An order already on the wire is finished and committed
-by the usual rule. The TX lanes send idle blocks while no frame is under way. In 40GBASE-R the frame ends with the blocks that
-have left the deskew by then, so it can hold up to 16 bytes fewer than the blocks that were at
-``rx_block`` before ``ENABLE`` fell. A frame closed by a loss of signal ends the same way.
+``ENABLE`` falls is closed with an error and fails. In 40GBASE-R that frame ends with the blocks
+that have left the deskew by then, so it can hold up to 16 bytes fewer than the blocks that were at
+``rx_block`` before ``ENABLE`` fell, and a frame closed by a loss of signal ends the same way.
+Clearing ``ENABLE`` cancels every order that has not started (``CANCEL`` counts each). An order
+already on the wire is finished and committed by the usual rule. The TX lanes send idle blocks
+while no frame is under way.
 
 Loss of signal
 ~~~~~~~~~~~~~~
