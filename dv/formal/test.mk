@@ -1,4 +1,4 @@
-# Kill invariant proofs, and the same properties in simulation
+# Kill invariant and deskew proofs, and the same properties in simulation
 
 FORMAL_DIR := dv/formal
 FORMAL_BUILD = $(abspath $(BUILD))/formal
@@ -10,7 +10,7 @@ FORMAL_SIM_SOURCES := rtl/af_pkg.sv rtl/af_order_queue.sv rtl/af_tx_commit.sv \
   $(FORMAL_DIR)/af_kill_formal.sv $(FORMAL_DIR)/af_kill_formal_tb.sv
 
 FORMAL_TARGETS := formal-commit formal-origin formal-queue formal-sent formal-cover formal-sim \
-  formal-sim-enable
+  formal-sim-enable formal-deskew formal-deskew-sim
 
 # Expected failures, each with its reason (none at present)
 FORMAL_XFAIL :=
@@ -77,3 +77,50 @@ formal-sim: $(FORMAL_BUILD)/sim.f
 
 formal-sim-enable: $(FORMAL_BUILD)/sim.f
 	@$(call formal_sim,sim-enable,)
+
+# Deskew proofs: order covers loss, duplication, order and payload, time covers the read-out rule,
+# and cover shows that the lane assumptions still reach alignment and read-out
+DESKEW_SIM_SOURCES := rtl/af_pkg.sv rtl/macros/fakeregfile_128x64.sv rtl/af_ram_1r1w.sv \
+  rtl/af_fifo.sv rtl/af_deskew.sv $(FORMAL_DIR)/af_deskew_formal_ports.sv \
+  $(FORMAL_DIR)/af_deskew_formal.sv $(FORMAL_DIR)/af_deskew_formal_tb.sv
+DESKEW_TASKS := order time cover
+DESKEW_TOOLS := $(FORMAL_TOOLS) bitwuzla
+
+.PHONY: formal-deskew formal-deskew-sim
+
+# The tasks run side by side. Each passes only when SymbiYosys reports PASS, so a counterexample,
+# an unreached cover, a time-out or a tool error fails the target.
+formal-deskew:
+	@for tool in $(DESKEW_TOOLS); do command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; done; \
+	mkdir -p $(FORMAL_BUILD); \
+	for task in $(DESKEW_TASKS); do \
+	  rm -f $(FORMAL_BUILD)/deskew-$$task/status; \
+	  (cd $(FORMAL_DIR) && $(SBY) -f -d $(FORMAL_BUILD)/deskew-$$task af_deskew.sby $$task \
+	    > $(FORMAL_BUILD)/deskew-$$task.log 2>&1) & \
+	done; wait; \
+	fail=0; for task in $(DESKEW_TASKS); do \
+	  status=$$(awk '{print $$1; exit}' $(FORMAL_BUILD)/deskew-$$task/status 2>/dev/null); \
+	  grep -E 'summary: (Elapsed clock|.*failed|.*reached|.*unreached|counterexample)' \
+	    $(FORMAL_BUILD)/deskew-$$task.log; \
+	  echo "formal deskew $$task: $${status:-ERROR}"; [ "$$status" = PASS ] || fail=1; \
+	done; exit $$fail
+
+$(FORMAL_BUILD)/deskew-sim.f: $(DESKEW_SIM_SOURCES)
+	mkdir -p $(FORMAL_BUILD)
+	printf '%s\n' $(abspath $(DESKEW_SIM_SOURCES)) > $@
+
+# $(call deskew_sim,RUN,EXTRA)
+deskew_sim = cd $(FORMAL_BUILD) && \
+  $(call sim_run,af_deskew_formal_tb,deskew-sim.f,$(FORMAL_SEED),af_deskew, \
+    $(call sim_plusarg,cycles=$(FORMAL_SIM_CYCLES)) $(2)) > $(1).log 2>&1; status=$$?; \
+  grep '^af_deskew_formal_tb:' $(1).log; \
+  if [ $$status -ne 0 ] || ! grep -q '^af_deskew_formal_tb: PASS' $(1).log; then \
+    grep -m 20 -i 'error\|fatal' $(1).log; \
+    echo "$(1): FAIL (log $(FORMAL_BUILD)/$(1).log)"; exit 1; fi
+
+# the proof's size, then the real FIFO depth and skew
+formal-deskew-sim: $(FORMAL_BUILD)/deskew-sim.f
+	@fail=0; \
+	( $(call deskew_sim,deskew-sim,) ) || fail=1; \
+	( $(call deskew_sim,deskew-sim-full,$(call sim_define,DESKEW_FULL_SIZE)) ) || fail=1; \
+	exit $$fail
