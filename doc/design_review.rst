@@ -65,7 +65,9 @@ covers it. A row whose test has not landed says so.
      - High
      - The deskew FIFO write is the lane input register, the SRAM read and compare share a cycle,
        and the fire register drives the start block straight into the output stage.
-     - Not built yet (40GBASE-R).
+     - ``test-top-latency-fast-40g`` (orders that start at once, every TX request phase, the
+       completing block on each PCS lane, one lane 32 blocks late, TX marker rounds) and
+       ``test-top-latency-40g`` (deferred orders).
    * - 7
      - The message walk, template match, offset add and a 32:1 extract mux did not fit 2.5 ns, and
        overlapping template fields allowed two lookups in one beat on a one-port SRAM.
@@ -101,7 +103,9 @@ covers it. A row whose test has not landed says so.
      - A 64 x 66 deskew FIFO is over the 4,096-bit flop limit, and no 1R1W macro is 66 bits wide.
      - Low
      - 48 entries in flops.
-     - Not built yet (40GBASE-R).
+     - ``test-deskew-directed`` and ``-random-1`` to ``-3`` (skew up to 32 blocks on any lane,
+       every lane order), ``test-top-latency-40g`` and ``test-top-corner-40g`` (32 blocks late on
+       one lane, and a relock with 32 blocks more).
 
 Second review
 -------------
@@ -138,8 +142,9 @@ A second reading of the plan against the requirements found five more cases.
      - High
      - BIP covers the previous marker and every block up to the current one, sync headers
        included, on TX and RX.
-     - Not built yet (40GBASE-R). The test plan checks BIP against a vector computed from IEEE
-       802.3 Clause 82.
+     - ``test-txout-directed`` (transmitted BIP3 and BIP7 against the bench's own Clause 82
+       table), ``test-deskew-directed`` (a corrupted BIP counted on its PCS lane only), and every
+       40G top-level test, whose lane models and TX receiver compute BIP from the bit table.
    * - 15
      - After a block reset, a host DMA paused mid-frame with ``tvalid`` low. Software set the host
        TX enable before the next beat, and the tail was then sent as a new frame.
@@ -154,3 +159,85 @@ A second reading of the plan against the requirements found five more cases.
      - Tagged frames short enough to have been padded also pass up to 64 + 4 bytes per tag.
        Longer frames keep the exact check.
      - ``test-parser-directed``, ``test-top-corner-10g`` and ``-25g``.
+
+Review of the 40GBASE-R changes
+-------------------------------
+
+Adding 40GBASE-R changed the beat format, the deskew, the transmit stream and the output stage, so
+the changed plan was reviewed again in the same way before the units were finished.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - 17
+     - A 60-byte fast-path order with TX requests two cycles apart found D4, D5 and D6 but not D7
+       in the output stage's FIFO, because the framer writes a single block near a frame's end, so
+       an idle broke the frame on the wire while ``ORDER_GOOD`` counted it.
+     - High
+     - A start block in position *k* of a round goes out only with 5 - *k* blocks of its frame
+       behind it, which leaves two blocks of lead.
+     - ``test-txout-random-1`` and ``-2`` (rounds two and three cycles apart), the output stage's
+       underrun assertion in every 40G top-level test.
+   * - 18
+     - A fast-path start block written straight into the output FIFO could overtake the last
+       blocks, terminate and gap of a host frame still in the framer's stream.
+     - High
+     - The fast path is taken only with the framer's stream empty and no gap idle owed, and an
+       assertion checks it.
+     - ``test-top-host-40g`` and ``-10g`` (orders fired during host frames), the framer's
+       assertion on every run.
+   * - 19
+     - A receive lane that delivered blocks in consecutive cycles let the deskew read-out fall
+       behind, so the verdict, the latency and the 40G margin were all missed by a cycle or more.
+     - High
+     - In 40GBASE-R two valid blocks of one receive lane are at least two cycles apart, which the
+       marker lock asserts and the lane models keep.
+     - Every 40G top-level test (the lane models' spacing monitor and ``a_lane_spacing``).
+   * - 20
+     - The verdict bound was stated as 5 cycles, but a frame ending in the second half of a round
+       gets its pass 6 cycles after its stamp.
+     - Medium
+     - *V* is given per mode, 5 in 10GBASE-R and 25GBASE-R and 6 in 40GBASE-R.
+     - ``test-rxcheck-directed`` (bound after the decoder), the 40G margin in every 40G test.
+   * - 21
+     - The interface counted 40G latency from the completing block's own arrival and the design
+       from its stamp, so with a lagging lane the two differed by the skew.
+     - Medium
+     - The interface defines the 40G count from the latest arrival among the completing block and
+       every block before it.
+     - ``test-top-latency-40g`` and ``test-top-latency-fast-40g`` (registers against the
+       testbench's own count).
+   * - 22
+     - A terminate with data bytes directly after a start had two readings, one of which needed
+       three boundaries in a beat.
+     - Medium
+     - Such a terminate opens nothing, its bytes are dropped and no counter moves.
+     - ``test-decode-directed`` (every slot combination).
+   * - 23
+     - A lane that relocked ahead of the others in skew started an alignment attempt a round early
+       and counted a second ``ALIGN_LOSS``.
+     - Medium
+     - The block that gains marker lock, and a lane out of marker lock, count as a marker slot for
+       the start rule.
+     - ``test-deskew-directed`` (lock loss and relock ahead), ``test-top-corner-40g``.
+   * - 24
+     - The deskew depth was said to absorb a 200 ppm rate difference between lanes, which grows
+       without limit.
+     - Medium
+     - The lanes of one link carry one rate. The spare entries take gap jitter and the read-out
+       delay, and a steady difference only for a while, after which the lanes realign.
+     - None needed beyond the deskew tests. The lane models keep their ppm offsets within two
+       blocks of each other.
+   * - 25
+     - A ``MODE`` write could reach the output stage while an order was still on the wire.
+     - Medium
+     - The output stage takes a new mode only with nothing in its stream, FIFO or lane
+       registers, and an assertion checks it.
+     - ``test-top-modes-40g`` (mode changes with traffic around them).
+

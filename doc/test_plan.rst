@@ -23,7 +23,15 @@ Requirement targets
      - Cycles from the completing block at ``rx_block`` to the start block at ``tx_block``, at
        every TX request phase, and the latency registers. In 40GBASE-R the count starts at the
        latest lane's block up to and including the completing one, with the completing block on
-       each PCS lane, one lane 32 blocks late and TX marker rounds.
+       each PCS lane, one lane 32 blocks late and TX marker rounds. The 60-byte template starts
+       every order at once at 10G and 25G. In 40GBASE-R the margin of 128 bytes defers every one
+       of its orders, so ``test-top-latency-40g`` measures deferred orders.
+   * - Latency of 16 cycles or fewer in 40GBASE-R for orders that start at once, TX idle
+     - ``test-top-latency-fast-40g``
+     - The same count with a 256-byte template and at most 132 bytes of the trigger frame after
+       the trigger fields, so that R + M <= F holds at the fire with the reset margin. Every TX
+       request phase, the completing block on each PCS lane, one lane 32 blocks late, and
+       triggers timed so that many orders have a TX marker round just before their start.
    * - Pre-FCS start at 10G
      - ``test-top-prefcs-10g``
      - Trigger fields from 64 bytes before the FCS to the first message of a 1,500-byte frame,
@@ -71,7 +79,8 @@ and at the reset interval in ``test-top-smoke-amreset-40g``.
      - ``test-top-corner-40g``, ``test-top-kill-40g``
    * - Latency at every TX request phase with the completing block on each PCS lane and with a
        marker round next
-     - ``test-top-latency-40g``
+     - ``test-top-latency-fast-40g`` (orders that start at once), ``test-top-latency-40g``
+       (deferred orders)
    * - Two events of one kind in one beat (two lanes timing out together, two invalid blocks in
        one read-out pair), each counted
      - ``test-top-corner-40g``

@@ -589,6 +589,166 @@ task automatic test_latency40();
 endtask
 
 //----------------------------------------------------------------------------------------------
+// 40GBASE-R latency of orders that start at once
+//----------------------------------------------------------------------------------------------
+
+// A 256-byte template (F = 264) and at most 132 bytes of frame after the trigger fields keep
+// R + M <= F at the fire with the reset margin, so the speculation rule lets every order start
+// at once. We count R from the end of the trigger fields, which bounds R at the fire from above.
+// Two triggers in three are timed to complete a few cycles before a TX marker round is due.
+task automatic test_latency_fast40();
+  localparam int TEMPLATE_LENGTH = 256;
+  localparam int ORDER_BYTES = TEMPLATE_LENGTH + 8;
+  int count;
+  int id;
+  int head;
+  int tail;
+  int rest;
+  int rest_least = 1 << 30;
+  int rest_most = 0;
+  int unsigned margin;
+  int unsigned data;
+  longint minimum = 1 << 30;
+  longint maximum = 0;
+  longint last = 0;
+  longint latency;
+  longint sent_cycle;
+  longint round_before;
+  real delay_base = -1.0;
+  real marker_period = real'(am_interval + 1) / tx_rate;
+  bit [2:0] phases[4];
+  bit [2:0] next_phases[4];
+  int marker_met = 0;
+  int marker_next = 0;
+  int timed = 0;
+  bit marker_between;
+  bit marker_before;
+  int histogram[32];
+  int next_histogram[32];
+  string line = "";
+  string next_line = "";
+  feed_frame frame;
+
+  if (mode != 2) begin
+    fail("the latency-fast test runs in 40GBASE-R only");
+    $fatal(1, "tb: latency-fast needs MODE=2");
+  end
+  if (!$value$plusargs("FRAMES=%d", count)) count = 480;
+  bring_up(TEMPLATE_LENGTH);
+  reg_read(addr(R_MARGIN_40G), margin);
+  for (int i = 0; i < count; i++) arm(32'h3400 + i);
+
+  for (int i = 0; i < count; i++) begin
+    int phase = -1;
+    int message;
+
+    settle(20 + $urandom_range(63, 0));
+    tx_credit = real'($urandom_range(999, 0)) / 1000.0;
+    if (tx_in_frame) fail($sformatf("TX busy before latency trigger %0d", i));
+
+    head = $urandom_range(1, 0) ? 0 : 8 + 4 * $urandom_range(12, 0);
+    case ($urandom_range(2, 0))
+      0: tail = 0;
+      1: tail = 8 + $urandom_range(123, 0);
+      default: tail = ORDER_BYTES - margin - 4;
+    endcase
+    frame = new_feed(0);
+    if (head > 0) frame.add_filler(head);
+    frame.add_trigger(32'h3400 + i, 0, 50);
+    message = frame.messages.size() - 1;
+    if (tail > 0) frame.add_filler(tail);
+    frame.build();
+
+    // Send so that the next TX marker round falls 2 to 16 cycles after the completing block,
+    // from the delay between send and completing block that the last order showed.
+    if (i % 3 != 0 && delay_base >= 0.0) begin
+      real marker_at = real'(cycle) + real'(am_interval - tx40_rounds + 1) / tx_rate;
+      real send_at = marker_at - delay_base - real'(frame.fields_end[message]) / 12.5 - real'($urandom_range(16, 2));
+      while (send_at < real'(cycle)) send_at += marker_period;
+      while (real'(cycle) < send_at) @(posedge clk);
+      timed++;
+    end
+
+    sent_cycle = cycle;
+    void'(send_feed(frame));
+    count_feed(frame);
+    id = next_trigger - 1;
+    rest = frame.bytes.size() - frame.fields_end[message];
+    if (rest < rest_least) rest_least = rest;
+    if (rest > rest_most) rest_most = rest;
+    if (rest + margin > ORDER_BYTES) begin
+      fail($sformatf("latency trigger %0d leaves %0d bytes after its fields, so the rule may defer it", id, rest));
+    end
+
+    wait_lane_idle();
+    await_order(id);
+    if (outcome(id) != 1) begin
+      fail($sformatf("latency trigger %0d gave no good order", id));
+      continue;
+    end
+    delay_base = real'(triggers[id].done_cycle - sent_cycle) - real'(frame.fields_end[message]) / 12.5;
+    latency = triggers[id].start_cycle - triggers[id].done_cycle;
+    if (latency >= 0 && latency < 32) histogram[latency]++;
+
+    // TX phase, and the round before the start round (rounds reach tx_block a cycle after their request)
+    round_before = -1;
+    foreach (tx_request_cycles[r]) begin
+      if (phase < 0 && tx_request_cycles[r] >= triggers[id].done_cycle) phase = tx_request_cycles[r] - triggers[id].done_cycle;
+      if (tx_request_cycles[r] + 1 < triggers[id].start_cycle) round_before = tx_request_cycles[r] + 1;
+    end
+    if (phase >= 0 && phase < 3 && triggers[id].done_lane >= 0) phases[triggers[id].done_lane][phase] = 1;
+
+    marker_between = 0;
+    marker_before = 0;
+    foreach (tx40_marker_cycles[c]) begin
+      if (tx40_marker_cycles[c] >= triggers[id].done_cycle && tx40_marker_cycles[c] <= triggers[id].start_cycle) marker_between = 1;
+      if (tx40_marker_cycles[c] == round_before && round_before >= triggers[id].done_cycle) marker_before = 1;
+    end
+    marker_met += marker_between;
+    if (marker_before) begin
+      marker_next++;
+      if (latency >= 0 && latency < 32) next_histogram[latency]++;
+      if (phase >= 0 && phase < 3 && triggers[id].done_lane >= 0) next_phases[triggers[id].done_lane][phase] = 1;
+    end
+
+    if (latency < minimum) minimum = latency;
+    if (latency > maximum) maximum = latency;
+    last = latency;
+    if (latency > 16) begin
+      fail($sformatf("latency %0d cycles over the target of 16 (trigger %0d completed in cycle %0d on PCS lane %0d, %0d bytes after its fields, TX phase %0d, %s)",
+                     latency, id, triggers[id].done_cycle, triggers[id].done_lane, rest, phase,
+                     marker_before ? "a TX marker round just before the start" : marker_between ? "a TX marker round before the start" : "no TX marker round"));
+    end
+  end
+
+  foreach (histogram[i]) if (histogram[i] != 0) line = {line, $sformatf(" %0d:%0d", i, histogram[i])};
+  foreach (next_histogram[i]) if (next_histogram[i] != 0) next_line = {next_line, $sformatf(" %0d:%0d", i, next_histogram[i])};
+  $display("tb: latency 40G of orders that start at once, over %0d orders: min %0d, max %0d cycles (target 16)", count,
+           minimum, maximum);
+  $display("tb: %0d orders with a TX marker round between the completing block and the start, %0d with it in the round just before the start (%0d timed for one)",
+           marker_met, marker_next, timed);
+  $display("tb: latency histogram (cycles:orders)%s, TX phases per PCS lane %b %b %b %b, skews %0d %0d %0d %0d", line,
+           phases[0], phases[1], phases[2], phases[3], lane_skew[0], lane_skew[1], lane_skew[2], lane_skew[3]);
+  $display("tb: latency histogram with a TX marker round just before the start (cycles:orders)%s, TX phases per PCS lane %b %b %b %b",
+           next_line, next_phases[0], next_phases[1], next_phases[2], next_phases[3]);
+  $display("tb: bytes after the trigger fields %0d to %0d, margin %0d, F %0d", rest_least, rest_most, margin, ORDER_BYTES);
+  foreach (phases[l]) if (phases[l] != 3'b111) fail($sformatf("latency not measured at every TX phase with the completing block on PCS lane %0d", l));
+  if (marker_next < count / 8) fail($sformatf("only %0d of %0d orders had a TX marker round just before the start", marker_next, count));
+  if ((next_phases[0] | next_phases[1] | next_phases[2] | next_phases[3]) != 3'b111) begin
+    fail("orders with a TX marker round just before the start not seen at every TX phase");
+  end
+  reg_read(addr(R_LAT_LAST), data);
+  if (data != last) fail($sformatf("LAT_LAST %0d, measured %0d", data, last));
+  reg_read(addr(R_LAT_MIN), data);
+  if (data != minimum) fail($sformatf("LAT_MIN %0d, measured %0d", data, minimum));
+  reg_read(addr(R_LAT_MAX), data);
+  if (data != maximum) fail($sformatf("LAT_MAX %0d, measured %0d", data, maximum));
+  reg_read(addr(R_LAT_COUNT), data);
+  if (data != count) fail($sformatf("LAT_COUNT %0d, orders %0d", data, count));
+  finish_test();
+endtask
+
+//----------------------------------------------------------------------------------------------
 // 40GBASE-R corner cases
 //----------------------------------------------------------------------------------------------
 
@@ -1775,6 +1935,7 @@ task automatic run_test(input string name);
     "kill": test_kill();
     "kill-smoke": test_kill_smoke();
     "latency": if (mode == 2) test_latency40(); else test_latency();
+    "latency-fast": test_latency_fast40();
     "modes": test_modes();
     "prefcs": test_prefcs();
     "b2b": test_b2b();

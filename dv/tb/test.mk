@@ -92,6 +92,11 @@ test-top-latency-40g: $(TB_DEPS)
 	$(call tb_sim,latency-40g,latency,2,7,$(call sim_plusarg,AM_INTERVAL=127) $(call sim_plusarg,MAX_SKEW=1))
 	$(call tb_pcap,latency-40g,200)
 
+# The same lanes and markers with a 256-byte template, so that every order starts at once.
+test-top-latency-fast-40g: $(TB_DEPS)
+	$(call tb_sim,latency-fast-40g,latency-fast,2,8,$(call sim_plusarg,AM_INTERVAL=127) $(call sim_plusarg,MAX_SKEW=1))
+	$(call tb_pcap,latency-fast-40g,200)
+
 test-top-b2b-40g: $(TB_DEPS)
 	$(call tb_sim,b2b-40g,b2b,2,53,)
 
