@@ -90,3 +90,137 @@ and at the reset interval in ``test-top-smoke-amreset-40g``.
      - ``test-top-modes-40g``
 
 A proof of the deskew at small sizes is still planned.
+
+Cover points
+------------
+
+Line and branch coverage shows that the RTL ran, not that the tests reached the cases the design
+and interface documents define. The cover points name those cases. Each one is a cover property
+on the port engine, placed in the coverage build of the top-level testbench, and ``make coverage``
+prints the hits of every point and fails when one is never hit. A point that no test reaches yet
+is excluded with a written reason in the point list next to the properties (see the README under
+``dv/coverage``), and the exclusion must be removed once a test reaches it, because a hit on an
+excluded point fails too.
+
+Most points look at the beat at the decoder output, at the top's counter events or at the ports.
+The others read a unit's own signals: the descrambled block types at the decoder input, the
+header state of the parser, the way match of the table, the two slots at the commit point and the
+round the TX output stage builds. The table gives the tests that reach each point.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Point
+     - Case
+     - Reached by
+   * - ``beat_close_sof_8``
+     - A start in slot 0 closes the open frame, and the new frame's first byte is at byte 8.
+     - ``test-top-noise-40g``, ``-noise-stress-40g``
+   * - ``beat_close_sof_12``
+     - The same with a start of type 0x33 or 0x66, so the new frame opens at byte 12.
+     - Excluded, not reached by the current tests.
+   * - ``beat_sof_eof``
+     - A frame of at most 15 bytes opens and ends in one beat.
+     - Excluded, not reached by the current tests.
+   * - ``beat_term_start``
+     - A terminate in slot 0 ends a frame and a start follows in slot 1.
+     - ``test-top-b2b-40g``, ``-corner-40g``, ``-random-40g``
+   * - ``beat_two_slots``
+     - Two valid blocks reach the decoder in one beat.
+     - Every ``-40g`` test
+   * - ``term_t0`` to ``term_t7``
+     - A terminate of each type T0 to T7 ends a frame at the decoder.
+     - ``test-top-corner-*``, ``-noise-*``, ``-random-*``
+   * - ``sequence_close``
+     - A control block or a start closes an open frame (``SEQUENCE``).
+     - ``test-top-corner-*``, ``-kill-*``, ``-noise-*``
+   * - ``two_invalid_blocks``
+     - Two invalid blocks of one kind in one beat, each counted.
+     - ``test-top-noise-40g``, ``-noise-stress-40g``
+   * - ``disable_close``
+     - Clearing ``ENABLE`` closes an open frame.
+     - ``test-top-kill-*``
+   * - ``lock_loss_open``
+     - A used lane loses block lock while a frame is open.
+     - ``test-top-kill-*``, ``-los-*``, ``-corner-40g``
+   * - ``giant_cut``
+     - A frame is closed at ``MAX_FRAME``.
+     - ``test-top-kill-*``, ``-random-*``
+   * - ``runt``
+     - A frame under 64 bytes counts in ``RUNT``.
+     - ``test-top-kill-*``
+   * - ``ipv4_options``
+     - An IPv4 frame with IHL above 5 reaches its end.
+     - ``test-top-random-*``
+   * - ``vlan_one_tag``, ``vlan_two_tags``
+     - A frame with one or with two VLAN tags reaches its end.
+     - ``test-top-random-*``, one tag also ``-corner-*``
+   * - ``feed_two_messages``
+     - The walk gives two message starts in one beat of a feed frame.
+     - ``test-top-noise-40g``, ``-random-40g``, ``-corner-40g``
+   * - ``lookup_hit``, ``lookup_miss``
+     - A lookup finds its instrument in a valid way, or in none.
+     - Hit in most tests, miss in ``test-top-noise-*``
+   * - ``fire_taken``
+     - An order fires.
+     - Most tests
+   * - ``fire_deferred``
+     - An order fires while the speculation rule holds its start (*R* + *M* > *F*).
+     - ``test-top-kill-*``, ``-corner-*``, ``-noise-*``
+   * - ``queue_start``
+     - The order queue starts a waiting order.
+     - ``test-top-kill-*``, ``-corner-*``, ``-noise-*``
+   * - ``queue_full``
+     - A trigger finds the order queue full (``QUEUE_FULL``).
+     - ``test-top-kill-*``
+   * - ``trigger_bad``
+     - A trigger finds its frame known bad (``TRIG_BAD``).
+     - ``test-top-kill-25g``, ``-kill-40g``, ``-noise-*``
+   * - ``cancel``
+     - An order is dropped before it starts (``CANCEL``).
+     - ``test-top-kill-*``, ``-los-*``, ``-noise-*``
+   * - ``kill_slot_0``, ``kill_slot_1``
+     - An order is killed with its first FCS byte in slot 0, or in slot 1, of the TX stream.
+     - Slot 0 in ``test-top-kill-10g`` and ``-25g``, slot 1 in ``test-top-kill-40g``
+   * - ``tx_start_position_0`` to ``tx_start_position_3``
+     - A 40GBASE-R round sends a start block in position 0, 1, 2 or 3.
+     - ``test-top-kill-40g``, ``-host-40g``, ``-noise-40g``
+   * - ``tx_marker_round``
+     - The output stage sends a marker round.
+     - Every ``-40g`` test
+   * - ``tx_marker_in_frame``
+     - A marker round goes out while a frame is under way at the output.
+     - ``test-top-corner-40g``, ``-host-40g``, ``-kill-40g``
+   * - ``bip_mismatch``
+     - A BIP3 mismatch counts in ``BIP`` of a PCS lane.
+     - ``test-top-corner-40g``, ``-kill-40g``, ``-noise-40g``
+   * - ``align_loss``
+     - Lane alignment is lost (``ALIGN_LOSS``).
+     - ``test-top-corner-40g``, ``-kill-40g``, ``-los-40g``
+   * - ``marker_lock_loss``
+     - A lane loses marker lock (``AM_LOCK_LOSS``).
+     - ``test-top-corner-40g``
+   * - ``two_lanes_timeout``
+     - Two lanes lose signal in the same cycle, each counted in ``RX_TIMEOUT``.
+     - ``test-top-corner-40g``
+   * - ``mode_10g``, ``mode_25g``, ``mode_40g``
+     - The datapath is enabled with the link up in each mode.
+     - The tests of each mode, and ``test-top-modes-40g`` for 10GBASE-R and 40GBASE-R
+   * - ``host_abort``, ``host_over_cap``
+     - A host frame is dropped as aborted, or for its length.
+     - ``test-top-host-*``, aborts also ``-random-*``
+   * - ``copy_drop``
+     - A frame is not copied for lack of room (``COPY_DROP``).
+     - ``test-top-host-*``
+   * - ``copy_last_stalled``
+     - The last beat of a copied frame waits with ``m_axis_rx_tready`` low.
+     - ``test-top-host-*``, ``-random-*``
+   * - ``reg_write_first_cycle``, ``reg_read_first_cycle``
+     - A register write, or a read, is accepted in the first cycle after reset.
+     - Every top-level test, through the reset at its start
+
+``beat_close_sof_8`` is reached only by chance, twice in the noise tests. The sweep of
+``test-top-corner-40g`` that closes a frame with a start at every position does not reach it,
+because no closing start is read out in slot 0 with the next block beside it. A directed case for
+this point and for the two excluded ones is still needed.

@@ -1,11 +1,13 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL per file, from a merged Verilator coverage file."""
+"""Line and branch coverage of the RTL per file and the cover point hits, from a merged Verilator
+coverage file."""
 import fnmatch
 import os
 import re
 import sys
 
 TARGET = 90.0
+COVER_FILE = "dv/coverage/af_cover_points.sv"
 
 
 def read_points(path):
@@ -60,6 +62,55 @@ def read_exclusions(path):
     return rules
 
 
+def read_cover_list(path):
+    listed = {}
+    with open(path) as table:
+        for number, text in enumerate(table, 1):
+            text = text.rstrip("\n")
+            if not text.strip() or text.startswith("#"):
+                continue
+            columns = text.split("\t")
+            if len(columns) not in (2, 3) or not columns[0].strip() or not columns[1].strip():
+                sys.exit(f"{path}:{number}: need name, description and an optional exclusion reason, "
+                         "separated by tabs")
+            name = columns[0].strip()
+            if name in listed:
+                sys.exit(f"{path}:{number}: cover point {name} listed twice")
+            reason = columns[2].strip() if len(columns) == 3 else ""
+            listed[name] = {"description": columns[1].strip(), "reason": reason}
+    if not listed:
+        sys.exit(f"{path}: no cover points listed")
+    return listed
+
+
+def cover_report(listed, found):
+    """Table of the listed cover points with their hits, and the failures."""
+    lines = []
+    failures = []
+    width = max(len(name) for name in listed)
+    for name, entry in listed.items():
+        if name not in found:
+            status = "MISSING"
+            failures.append(f"cover point {name} is listed but not in the coverage data")
+            hits = "-"
+        else:
+            hits = str(found[name])
+            if entry["reason"] and found[name] > 0:
+                status = "HIT BUT EXCLUDED"
+                failures.append(f"cover point {name} is excluded but was hit, remove its exclusion")
+            elif entry["reason"]:
+                status = f"excluded: {entry['reason']}"
+            elif found[name] == 0:
+                status = "NOT HIT"
+                failures.append(f"cover point {name} was never hit and has no exclusion")
+            else:
+                status = "hit"
+        lines.append(f"  {name:{width}}  {hits:>9}  {status}")
+    for name in sorted(set(found) - set(listed)):
+        failures.append(f"cover point {name} is in the coverage data but not in the list")
+    return lines, failures
+
+
 def spans(lines, keyword, name=None):
     found = []
     start = None
@@ -101,22 +152,31 @@ def row(name, lines_hit, lines, branches_hit, branches):
 
 
 def main():
-    if len(sys.argv) != 5:
-        sys.exit("usage: summary.py MERGED.dat EXCLUSIONS.tsv RTL.f SUMMARY.txt")
-    data_path, exclusions_path, file_list, summary_path = sys.argv[1:]
+    if len(sys.argv) != 6:
+        sys.exit("usage: summary.py MERGED.dat EXCLUSIONS.tsv COVER_POINTS.tsv RTL.f SUMMARY.txt")
+    data_path, exclusions_path, cover_path, file_list, summary_path = sys.argv[1:]
     root = os.getcwd()
     points = read_points(data_path)
     rules = read_exclusions(exclusions_path)
+    listed = read_cover_list(cover_path)
     sources = {}
 
     # lines and branches of every RTL file
     files = {}
     cover_points = []
+    found = {}
     for point in points:
         name = relative(point.get("f", ""), root)
         kind = point.get("t", "")
         if kind not in ("line", "branch"):
-            if kind != "toggle":
+            if kind == "toggle":
+                continue
+            if name == COVER_FILE:
+                if kind != "user" or not point.get("o"):
+                    sys.exit(f"{data_path}: point of {COVER_FILE} line {point.get('l')} without a cover name")
+                # the same point from several runs or places counts together
+                found[point["o"]] = found.get(point["o"], 0) + point["count"]
+            else:
                 cover_points.append((point.get("h", name), point["count"]))
             continue
         if not name.startswith("rtl/"):
@@ -176,9 +236,14 @@ def main():
                f"target {TARGET:.0f}% of each: "
                + ("met" if line_figure >= TARGET and branch_figure >= TARGET else "not met")]
 
-    hit_points = sum(1 for _, count in cover_points if count > 0)
-    cover = [f"cover points: {hit_points} of {len(cover_points)} hit"]
-    cover += [f"  {count:>8}  {name}" for name, count in sorted(cover_points)]
+    table, cover_failures = cover_report(listed, found)
+    hit_points = sum(1 for name in listed if found.get(name, 0) > 0)
+    excluded_points = sum(1 for entry in listed.values() if entry["reason"])
+    cover = [f"cover points: {hit_points} of {len(listed)} hit, {excluded_points} excluded"]
+    cover += table
+    if cover_points:
+        cover += ["", "other cover points"]
+        cover += [f"  {count:>8}  {name}" for name, count in sorted(cover_points)]
 
     exclusions = ["exclusions (points, file, pattern, reason)"]
     exclusions += [f"  {rule['used']:>6}  {rule['file']}  {rule['pattern']}  {rule['reason']}" for rule in rules]
@@ -188,10 +253,10 @@ def main():
 
     with open(summary_path, "w") as summary:
         summary.write("\n".join(report + [""] + verdict + [""] + exclusions + [""] + cover + [""] + stale
-                                + ["", "uncovered lines"] + missed) + "\n")
-    print("\n".join(report + verdict + cover[:1] + stale))
+                                + cover_failures + ["", "uncovered lines"] + missed) + "\n")
+    print("\n".join(report + verdict + cover + stale + cover_failures))
     print(f"summary written to {summary_path}")
-    if stale:
+    if stale or cover_failures:
         sys.exit(1)
 
 

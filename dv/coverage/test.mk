@@ -20,6 +20,10 @@ COV_RTL := $(wildcard rtl/*.sv rtl/*.f rtl/macros/*.sv)
 COV_DPI := $(COV_BUILD)/dpi/af_model.o $(COV_BUILD)/dpi/af_tb_dpi.o
 COV_BUILD_DEPS := $(COV_DPI) $(COV_RTL) dv/coverage/verilator.vlt dv/coverage/large_files.mk
 
+# cover points, bound into the port engine of the top-level coverage build
+COV_POINTS_SV := dv/coverage/af_cover_points.sv dv/coverage/af_cover_bind.sv
+COV_POINTS_LIST := dv/coverage/cover_points.tsv
+
 # $(call cov_verilate,KIND,TOP,DIR,SOURCES): one testbench binary, with coverage for KIND cov
 cov_verilate = rm -rf $(3) && mkdir -p $(3) && \
   $(VERILATOR) $(COV_VFLAGS) $(if $(filter cov,$(1)),$(COV_COVER_FLAGS)) --top-module $(2) -Mdir $(3) \
@@ -42,8 +46,8 @@ $(COV_BUILD)/dpi/af_tb_dpi.o: dv/tb/af_tb_dpi.c sw/af_t2t_regs.h
 	mkdir -p $(dir $@)
 	$(COV_CC) -O2 -Wall -Isw -c -o $@ dv/tb/af_tb_dpi.c
 
-$(COV_BUILD)/%/af_tb_top/Vaf_tb_top: $(COV_BUILD_DEPS) $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.f)
-	$(call cov_verilate,$*,af_tb_top,$(dir $@),-f dv/tb/af_tb.f)
+$(COV_BUILD)/%/af_tb_top/Vaf_tb_top: $(COV_BUILD_DEPS) $(COV_POINTS_SV) $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.f)
+	$(call cov_verilate,$*,af_tb_top,$(dir $@),-f dv/tb/af_tb.f $(if $(filter cov,$*),$(COV_POINTS_SV)))
 
 # The selftest swaps the port engine for a loopback and runs without the model.
 $(COV_BUILD)/%/selftest/Vaf_tb_top: $(COV_BUILD_DEPS) $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.f)
@@ -95,8 +99,8 @@ coverage: cov-tools-check
 	  $(VERILATOR_COVERAGE) --write $(COV_REPORT)/merged.dat $(COV_BUILD)/cov/data/*.dat && \
 	  $(VERILATOR_COVERAGE) --write-info $(COV_REPORT)/merged.info $(COV_REPORT)/merged.dat && \
 	  $(VERILATOR_COVERAGE) --annotate $(COV_REPORT)/annotated --annotate-min 1 $(COV_REPORT)/merged.dat && \
-	  $(PYTHON) dv/coverage/summary.py $(COV_REPORT)/merged.dat dv/coverage/exclusions.tsv $(TOP_F) \
-	    $(COV_REPORT)/summary.txt || exit 1; \
+	  $(PYTHON) dv/coverage/summary.py $(COV_REPORT)/merged.dat dv/coverage/exclusions.tsv \
+	    $(COV_POINTS_LIST) $(TOP_F) $(COV_REPORT)/summary.txt || exit 1; \
 	  if [ $$status -ne 0 ]; then echo "coverage: tests failed under Verilator, see above"; exit 1; fi
 
 # Inside a Verilator run, the simulator commands of the test fragments start a Verilator binary.
