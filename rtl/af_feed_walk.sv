@@ -6,7 +6,8 @@
 // there. A short length, or a message or length field that runs past the payload end, stops the
 // walk for the rest of the frame. Each length is worked out for every lane at once, and the
 // registered position or the previous length picks one, so the beat's data meets only adds,
-// compares and picks.
+// compares and picks. The payload end is kept as a position in the beat, so the lane candidates
+// are checked against a register rather than against a room left by an earlier length.
 module af_feed_walk
   import af_pkg::*;
 #(
@@ -18,10 +19,14 @@ module af_feed_walk
     input  logic                                          act,
     input  logic                                          sof,
     input  logic                                          on,
+    input  logic                                          on_early,
     input  logic [           LEN_W-1:0]                   pay_len,
     input  logic [             LEN_W:0]                   first_room,
+    input  logic [                 7:0]                   udp_len_hi,
     input  logic [           LEN_W-1:0]                   offset,
     input  logic [           LEN_W-1:0]                   head_rel,
+    input  logic [           LEN_W-1:0]                   head_next,
+    input  logic [      BEAT_BYTES-1:0]                   head_hot,
     input  logic [      BEAT_BYTES-1:0]                   head_lane,
     input  logic [$clog2(BEAT_BYTES):0]                   beat_bytes,
     input  logic [      BEAT_BYTES-1:0]                   keep,
@@ -40,11 +45,16 @@ module af_feed_walk
   localparam int unsigned MSG_SLOTS = BEAT_BYTES / 8;
   localparam int unsigned FEED_HDR = 8;
   localparam int unsigned MSG_MIN = 8;
+  localparam int unsigned UDP_HDR = 8;
+  localparam int unsigned UDP_LEN_LOW = 5;
+  localparam int unsigned HEAD_GAP = UDP_HDR + FEED_HDR - UDP_LEN_LOW;
+  localparam int unsigned HEAD_ROOM_MAX = (1 << LEN_W) - 1 - FEED_HDR;
   localparam int unsigned ROOM_W = LEN_W + 1;
   localparam logic [BEAT_BYTES-1:0] LANE_0 = 1;
 
   typedef logic [LEN_W-1:0] len_t;
   typedef logic [ROOM_W-1:0] room_t;
+  typedef logic [ROOM_W:0] end_t;
 
   function automatic logic byte_here(input len_t rel, input logic [BEAT_BYTES-1:0] keep_bits);
     return (rel < len_t'(BEAT_BYTES)) && keep_bits[rel[IDX_W-1:0]];
@@ -55,15 +65,22 @@ module af_feed_walk
     return room[ROOM_W-1] || (length > 16'(room[LEN_W-1:0]));
   endfunction
 
-  // Position of the next start after a length read in the beat, or BEAT_BYTES when it is past the
-  // beat. A length is only read with its start in [-1, BEAT_BYTES - 2], so a narrow add suffices.
-  function automatic len_t skip(input logic [IDX_W:0] rel, input logic [15:0] length);
-    logic [IDX_W+2:0] sum;
-    sum = {{2{rel[IDX_W]}}, rel} + (IDX_W + 3)'(length[IDX_W:0]);
-    if ((length[15:IDX_W+1] != '0) || (sum >= (IDX_W + 3)'(BEAT_BYTES))) begin
-      return len_t'(BEAT_BYTES);
+  // The payload end moves by small steps only, so the low bits are added alone and the high
+  // bits are taken from copies one up and one down, which come early from the register.
+  localparam int unsigned LOW_W = IDX_W + 1;
+
+  typedef logic [ROOM_W-LOW_W:0] high_t;
+
+  function automatic end_t end_step(input end_t value, input high_t high_up, input high_t high_down,
+                                    input logic signed [LOW_W+1:0] delta);
+    logic signed [LOW_W+1:0] low;
+    low = $signed({2'b00, value[LOW_W-1:0]}) + delta;
+    if (low < 0) begin
+      return {high_down, low[LOW_W-1:0]};
+    end else if (low >= (LOW_W + 2)'(1 << LOW_W)) begin
+      return {high_up, low[LOW_W-1:0]};
     end
-    return len_t'(sum[IDX_W-1:0]);
+    return {value[ROOM_W:LOW_W], low[LOW_W-1:0]};
   endfunction
 
   // Lane of the length high byte for a next start at rel, decoded beside each value of rel so the
@@ -84,6 +101,19 @@ module af_feed_walk
   function automatic logic [BEAT_BYTES-1:0] hot_after(input len_t rel, input logic [IDX_W:0] bytes);
     for (int j = 0; j < int'(BEAT_BYTES); j++) begin
       hot_after[j] = (rel + len_t'(1) - len_t'(j)) == len_t'(bytes);
+    end
+  endfunction
+
+  function automatic logic [BEAT_BYTES-1:0] lanes_from(input len_t rel);
+    for (int j = 0; j < int'(BEAT_BYTES); j++) begin
+      lanes_from[j] = len_t'(j) >= rel;
+    end
+  endfunction
+
+  function automatic logic [IDX_W-1:0] lane_of(input logic [BEAT_BYTES-1:0] lanes);
+    lane_of = '0;
+    for (int j = 0; j < int'(BEAT_BYTES); j++) begin
+      lane_of = lane_of | (lanes[j] ? IDX_W'(unsigned'(j)) : '0);
     end
   endfunction
 
@@ -110,13 +140,18 @@ module af_feed_walk
   len_t pstart_q;
   len_t plen_q;
   len_t pay_len_q;
-  room_t room_q;
+  end_t end_q;
+  logic at_end_q;
+  logic at_last_q;
 
   logic first;
   logic run_start;
   len_t bound;
   len_t start_next;
   len_t start_rel;
+  logic [BEAT_BYTES-1:0] start_lane;
+  logic start_end;
+  logic start_last;
   logic active_d;
   len_t next_d;
   logic have_lo_d;
@@ -126,24 +161,50 @@ module af_feed_walk
   len_t plen_d;
   len_t rel_d;
   logic [BEAT_BYTES-1:0] hot_d;
-  room_t room_d;
+  end_t end_d;
+  logic at_end_d;
+  logic at_last_d;
   logic overflow;
+  logic [BEAT_BYTES-1:0][15:0] head_udp;
+  logic [BEAT_BYTES-1:0] head_end;
+  logic [BEAT_BYTES-1:0] head_last;
+  logic [BEAT_BYTES-1:0] head_over;
+  logic [BEAT_BYTES-1:0] head_fit_end;
+  logic [BEAT_BYTES-1:0] head_fit_last;
+  high_t end_up;
+  high_t end_down;
+  end_t head_end_at;
+  high_t head_end_up;
+  high_t head_end_down;
+  end_t [BEAT_BYTES:0] lane_room;
+  logic lo_taken;
+  logic [7:0] lo_seen;
+  logic [7:0] last_byte;
 
   // With 8-byte beats the first length prefix is always at least one beat after the UDP length,
   // so a single-step walk does nothing in its first beat and then works from its own registers
-  // alone. This keeps the UDP length bytes and the start select off the walk path.
+  // alone. A two-step walk starts its first beat on the registered form of the walk flag, which
+  // leaves out only the keep of the UDP length byte. When that byte is not kept, no lane of the
+  // walk is either (p_early_start). Until the walk starts, its position registers follow payload
+  // offset 8, so the steps always start from them (p_head_loaded).
   always_comb begin
     first = !started_q;
     if (STEPS == 1) begin
       run_start = act && !sof && started_q && active_q;
       bound = pay_len_q;
-      start_next = next_q;
-      start_rel = rel_q;
     end else begin
-      run_start = act && !sof && (first ? on : active_q);
+      run_start = act && !sof && (first ? on_early : active_q);
       bound = first ? pay_len : pay_len_q;
-      start_next = first ? len_t'(FEED_HDR) : next_q;
-      start_rel = first ? head_rel : rel_q;
+    end
+    start_next = next_q;
+    start_rel  = rel_q;
+    start_lane = hot_at(rel_q);
+    if (first) begin
+      start_end  = (start_lane & head_end) != '0;
+      start_last = (start_lane & head_last) != '0;
+    end else begin
+      start_end  = at_end_q;
+      start_last = at_last_q;
     end
   end
 
@@ -156,15 +217,24 @@ module af_feed_walk
   logic [BEAT_BYTES-1:0] cand_over;
   logic [BEAT_BYTES-1:0] cand_end;
   logic [BEAT_BYTES-1:0] cand_last;
+  len_t [BEAT_BYTES-1:0] lane_pos;
   len_t [BEAT_BYTES-1:0] cand_next;
   len_t [BEAT_BYTES-1:0] cand_rel;
-  len_t [BEAT_BYTES-1:0] cand_near;
+  logic [BEAT_BYTES-1:0][BEAT_BYTES-1:0] cand_hot;
   logic [BEAT_BYTES-1:0][BEAT_BYTES-1:0] cand_lo_hot;
   logic [BEAT_BYTES-1:0][BEAT_BYTES-1:0] cand_hi_hot;
   logic [BEAT_BYTES-1:0][BEAT_BYTES-1:0] cand_type_hot;
   logic [BEAT_BYTES-1:0][NUM_MSG_TMPL-1:0] lane_pick;
-  room_t room_start;
-  room_t room_start_less;
+  logic [BEAT_BYTES-1:0] after_lo_kept;
+  logic [BEAT_BYTES-1:0] after_hi_kept;
+  logic [BEAT_BYTES-1:0] after_type_kept;
+  logic [BEAT_BYTES-1:0][7:0] after_lo;
+  logic [BEAT_BYTES-1:0][NUM_MSG_TMPL-1:0] after_pick;
+  logic [BEAT_BYTES-1:0] second_short;
+  logic [BEAT_BYTES-1:0] second_over;
+  logic [BEAT_BYTES-1:0] second_end;
+  logic [BEAT_BYTES-1:0] second_last;
+  logic [BEAT_BYTES-1:0] second_lo_kept;
   logic [15:0] first_len;
   logic first_short;
   logic first_over;
@@ -172,36 +242,81 @@ module af_feed_walk
   logic first_last;
   len_t first_next;
   len_t first_rel;
+  logic [BEAT_BYTES-1:0] first_lanes;
 
   always_comb begin
-    // Once started, the walk keeps its room before the payload end and the lane of its next
-    // length high byte in registers, so the pick needs no compare of the position. Lane 0 takes a
-    // low byte held from the previous beat.
-    if (STEPS == 1 || !first) begin
-      room_start = room_q;
-    end else begin
-      room_start = first_room;
-    end
-    room_start_less = room_start - room_t'(1);
+    // Once started, the walk keeps the payload end as a position in the beat, so each lane's next
+    // start is compared with a register. The first beat of a two-step walk takes the checks of
+    // the UDP length instead. Lane 0 takes a low byte held from the previous beat.
+    first_hot = hot_q;
+    // the payload end in the first beat, from the room after the packet header
+    head_end_at = {first_room[ROOM_W-1], first_room} + end_t'(head_rel);
+    head_end_up = head_end_at[ROOM_W:LOW_W] + high_t'(1);
+    head_end_down = head_end_at[ROOM_W:LOW_W] - high_t'(1);
 
+    // room for a start at lane j - 1
+    end_up = end_q[ROOM_W:LOW_W] + high_t'(1);
+    end_down = end_q[ROOM_W:LOW_W] - high_t'(1);
+    for (int j = 0; j <= int'(BEAT_BYTES); j++) begin
+      lane_room[j] = end_step(end_q, end_up, end_down, (LOW_W + 2)'(1 - j));
+    end
     for (int j = 0; j < int'(BEAT_BYTES); j++) begin
-      if (STEPS == 1 || !first) begin
-        first_hot[j] = hot_q[j];
-      end else begin
-        first_hot[j] = head_lane[j];
-      end
-      cand_len[j] = {data[j], (j == 0) ? lo_q : data[(j+int'(BEAT_BYTES)-1)%int'(BEAT_BYTES)]};
+      cand_len[j]   = {data[j], (j == 0) ? lo_q : data[(j+int'(BEAT_BYTES)-1)%int'(BEAT_BYTES)]};
       cand_short[j] = cand_len[j] < 16'(MSG_MIN);
-      cand_over[j] = runs_over(cand_len[j], room_start);
-      cand_end[j] = cand_len[j] == 16'(room_start[LEN_W-1:0]);
-      cand_last[j] = cand_len[j] == 16'(room_start_less[LEN_W-1:0]);
-      cand_next[j] = start_next + len_t'(cand_len[j]);
-      cand_rel[j] = (len_t'(j) - len_t'(1) - len_t'(beat_bytes)) + len_t'(cand_len[j]);
-      cand_near[j] = skip((IDX_W + 1)'(unsigned'(j) - 1), cand_len[j]);
-      cand_lo_hot[j] = hot_at(cand_near[j]);
-      cand_hi_hot[j] = hot_at(cand_near[j] + len_t'(1));
-      cand_type_hot[j] = hot_at(cand_near[j] + len_t'(2));
+      cand_over[j]  = lane_room[j][ROOM_W] || (cand_len[j] > 16'(lane_room[j][ROOM_W-1:0]));
+      cand_end[j]   = !lane_room[j][ROOM_W] && (cand_len[j] == 16'(lane_room[j][ROOM_W-1:0]));
+      cand_last[j]  = !lane_room[j+1][ROOM_W] && (cand_len[j] == 16'(lane_room[j+1][ROOM_W-1:0]));
+      lane_pos[j]   = offset + len_t'(j) - len_t'(1);
+      cand_next[j]  = lane_pos[j] + len_t'(cand_len[j]);
+      cand_rel[j]   = (len_t'(j) - len_t'(1) - len_t'(beat_bytes)) + len_t'(cand_len[j]);
+      cand_hot[j]   = hot_of(cand_rel[j]);
+
+      // A length of MSG_MIN or more puts the next start's bytes in lane k when it equals the
+      // distance to k, so each lane is a compare with a constant and needs no add. A shorter
+      // length stops the walk, so its lanes are never used.
+      for (int k = 0; k < int'(BEAT_BYTES); k++) begin
+        int distance;
+        distance = k - j;
+        cand_lo_hot[j][k] = (distance + 1 >= int'(MSG_MIN))
+                          && (cand_len[j] == 16'(unsigned'(distance + 1)));
+        cand_hi_hot[j][k] = (distance >= int'(MSG_MIN))
+                          && (cand_len[j] == 16'(unsigned'(distance)));
+        cand_type_hot[j][k] = (distance - 1 >= int'(MSG_MIN))
+                            && (cand_len[j] == 16'(unsigned'(distance - 1)));
+      end
+
       lane_pick[j] = pick_of(data[j]);
+    end
+
+    last_byte = '0;
+    for (int k = 0; k < int'(BEAT_BYTES); k++) begin
+      if (keep[k] && ((k == int'(BEAT_BYTES) - 1) || !keep[(k+1)%int'(BEAT_BYTES)])) begin
+        last_byte = last_byte | data[k];
+      end
+    end
+
+    // what the next start after each lane finds in the beat
+    for (int j = 0; j < int'(BEAT_BYTES); j++) begin
+      after_lo_kept[j] = (cand_lo_hot[j] & keep) != '0;
+      after_hi_kept[j] = (cand_hi_hot[j] & keep) != '0;
+      after_type_kept[j] = (cand_type_hot[j] & keep) != '0;
+      after_lo[j] = '0;
+      after_pick[j] = '0;
+      for (int k = 0; k < int'(BEAT_BYTES); k++) begin
+        after_lo[j]   = after_lo[j] | (cand_lo_hot[j][k] ? data[k] : '0);
+        after_pick[j] = after_pick[j] | (cand_type_hot[j][k] ? lane_pick[k] : '0);
+      end
+    end
+
+    // The checks of a second length are gathered for each lane of the first, so the steps only
+    // pick them by the registered lane. The one-hot lane of the second length then drives only
+    // the values that the steps select last.
+    for (int j = 0; j < int'(BEAT_BYTES); j++) begin
+      second_short[j] = (cand_hi_hot[j] & cand_short) != '0;
+      second_over[j] = (cand_hi_hot[j] & cand_over) != '0;
+      second_end[j] = (cand_hi_hot[j] & cand_end) != '0;
+      second_last[j] = (cand_hi_hot[j] & cand_last) != '0;
+      second_lo_kept[j] = (cand_hi_hot[j] & after_lo_kept) != '0;
     end
 
     first_len   = '0;
@@ -211,6 +326,7 @@ module af_feed_walk
     first_last  = 1'b0;
     first_next  = '0;
     first_rel   = '0;
+    first_lanes = '0;
     for (int j = 0; j < int'(BEAT_BYTES); j++) begin
       first_len   = first_len | (first_hot[j] ? cand_len[j] : '0);
       first_short = first_short | (first_hot[j] && cand_short[j]);
@@ -219,6 +335,50 @@ module af_feed_walk
       first_last  = first_last | (first_hot[j] && cand_last[j]);
       first_next  = first_next | (first_hot[j] ? cand_next[j] : '0);
       first_rel   = first_rel | (first_hot[j] ? cand_rel[j] : '0);
+      first_lanes = first_lanes | (first_hot[j] ? cand_hot[j] : '0);
+    end
+
+    if (STEPS > 1 && first) begin
+      first_over = (start_lane & head_over) != '0;
+      first_end  = (start_lane & head_fit_end) != '0;
+      first_last = (start_lane & head_fit_last) != '0;
+    end
+  end
+
+  // In the first walk beat the UDP length sits a fixed HEAD_GAP lanes below payload offset 8
+  // (p_first_steps), so its room checks are made for each lane of offset 8 straight from the
+  // beat data, with the high byte taken from the held header when it came a beat earlier. This
+  // keeps the header's byte select and the room subtract off the first step. The checks against
+  // HEAD_ROOM_MAX cover a UDP length whose payload is clamped to the length range.
+  always_comb begin
+    for (int j = 0; j < int'(BEAT_BYTES); j++) begin
+      logic [15:0] length;
+      logic big;
+      length = '0;
+      big = 1'b0;
+      head_udp[j] = '0;
+      head_end[j] = 1'b0;
+      head_last[j] = 1'b0;
+      head_over[j] = 1'b0;
+      head_fit_end[j] = 1'b0;
+      head_fit_last[j] = 1'b0;
+      if (j >= int'(HEAD_GAP)) begin
+        head_udp[j] = {
+          (j > int'(HEAD_GAP)) ? data[j-int'(HEAD_GAP)-1] : udp_len_hi, data[j-int'(HEAD_GAP)]
+        };
+        head_end[j] = head_udp[j] == 16'(UDP_HDR + FEED_HDR);
+        head_last[j] = head_udp[j] == 16'(UDP_HDR + FEED_HDR + 1);
+      end
+      if ((j >= int'(HEAD_GAP)) && (j + 1 < int'(BEAT_BYTES))) begin
+        length = cand_len[j+1];
+        big = head_udp[j] > 16'(UDP_HDR + FEED_HDR + HEAD_ROOM_MAX);
+        head_over[j] = ({1'b0, length} + 17'(UDP_HDR + FEED_HDR) > {1'b0, head_udp[j]})
+                     || (length > 16'(HEAD_ROOM_MAX));
+        head_fit_end[j] = big ? (length == 16'(HEAD_ROOM_MAX))
+                        : ({1'b0, length} + 17'(UDP_HDR + FEED_HDR) == {1'b0, head_udp[j]});
+        head_fit_last[j] = big ? (length == 16'(HEAD_ROOM_MAX - 1))
+                         : ({1'b0, length} + 17'(UDP_HDR + FEED_HDR + 1) == {1'b0, head_udp[j]});
+      end
     end
   end
 
@@ -238,6 +398,14 @@ module af_feed_walk
     end
   endfunction
 
+  function automatic len_t len_pick(input logic [BEAT_BYTES-1:0] lanes,
+                                    input len_t [BEAT_BYTES-1:0] values);
+    len_pick = '0;
+    for (int j = 0; j < int'(BEAT_BYTES); j++) begin
+      len_pick = len_pick | (lanes[j] ? values[j] : '0);
+    end
+  endfunction
+
   function automatic logic [BEAT_BYTES-1:0] lanes_pick(
       input logic [BEAT_BYTES-1:0] lanes, input logic [BEAT_BYTES-1:0][BEAT_BYTES-1:0] hots);
     lanes_pick = '0;
@@ -246,28 +414,35 @@ module af_feed_walk
     end
   endfunction
 
-  // Positions are kept relative to the beat, so a second length in the same beat needs only an
-  // add of the first length and no new subtract. Within the beat the next start is carried as
-  // one-hot lanes of its low, high and type bytes, which after a length come from the lane
-  // candidates, so a second length costs picks rather than byte selects by a computed index.
+  // Positions are kept relative to the beat, so a second length in the same beat needs no add
+  // of the first. Within the beat the next start is carried as the one-hot lane of its high byte,
+  // and what its low and type bytes find in the beat comes from the lane candidates, so a second
+  // length costs picks rather than byte selects by a computed index. The first beat of a
+  // two-step walk never reaches a second length (p_first_steps), which keeps the UDP length of
+  // that beat off the later steps.
   always_comb begin
     logic run;
     len_t rel;
     logic [BEAT_BYTES-1:0] lo_hot;
-    logic [BEAT_BYTES-1:0] hi_hot;
     logic [BEAT_BYTES-1:0] type_hot;
-    room_t room;
-    room_t room_less;
+    logic [BEAT_BYTES-1:0] hi_hot;
+    logic lo_kept;
+    logic hi_kept;
+    logic type_kept;
+    logic [7:0] lo_byte;
+    logic [NUM_MSG_TMPL-1:0] type_sel;
     logic at_end;
     logic at_last;
     logic [15:0] length;
     logic is_short;
     logic is_over;
     logic low_ok;
+    logic readable;
+    logic moved;
     int unsigned slot;
 
     active_d = first ? on : active_q;
-    next_d = start_next;
+    next_d = first ? len_t'(FEED_HDR) : start_next;
     have_lo_d = have_lo_q;
     lo_d = lo_q;
     ptype_d = ptype_q;
@@ -285,6 +460,10 @@ module af_feed_walk
     is_short = 1'b0;
     is_over = 1'b0;
     low_ok = 1'b0;
+    readable = 1'b0;
+    moved = 1'b0;
+    lo_taken = 1'b0;
+    lo_seen = '0;
 
     // type byte of a message whose length came in an earlier beat
     rel = pstart_q + len_t'(2) - offset;
@@ -299,29 +478,40 @@ module af_feed_walk
 
     // length prefixes
     run = run_start;
-    lo_hot = hot_at(start_rel);
-    hi_hot = first_hot;
+    lo_hot = start_lane;
     type_hot = hot_at(start_rel + len_t'(2));
-    // the next beat starts where this one ends, since only a start of frame leaves a gap
-    rel_d = start_rel - len_t'(beat_bytes);
-    hot_d = hot_after(start_rel, beat_bytes);
-    room = room_start;
-    room_less = room_start_less;
-    at_end = room == room_t'(0);
-    at_last = room == room_t'(1);
+    hi_hot = first_hot;
+    lo_kept = (lo_hot & keep) != '0;
+    hi_kept = (hi_hot & keep) != '0;
+    type_kept = (type_hot & keep) != '0;
+    lo_byte = byte_pick(lo_hot, data);
+    type_sel = type_pick(type_hot, lane_pick);
+    // The next beat starts where this one ends, since only a start of frame leaves a gap. Until
+    // the walk starts, payload offset 8 can still move with the tags and the IHL, so its position
+    // for the next beat comes from the header instead.
+    if (first) begin
+      rel_d = head_next;
+      hot_d = head_hot;
+    end else begin
+      rel_d = start_rel - len_t'(beat_bytes);
+      hot_d = hot_after(start_rel, beat_bytes);
+    end
+    at_end  = start_end;
+    at_last = start_last;
     for (int step = 0; step < int'(STEPS); step++) begin
-      low_ok = have_lo_d || ((lo_hot & keep) != '0);
+      low_ok   = have_lo_d || lo_kept;
+      readable = low_ok && hi_kept && ((step == 0) || !first);
       if (run) begin
         if (at_end) begin
           active_d = 1'b0;
           run = 1'b0;
         end else if (at_last) begin
-          if ((lo_hot & keep) != '0) begin
+          if (lo_kept) begin
             msg_trunc = 1'b1;
             active_d  = 1'b0;
           end
           run = 1'b0;
-        end else if (low_ok && ((hi_hot & keep) != '0)) begin
+        end else if (readable) begin
           // a later step follows a whole length, so it never takes a held low byte
           if (step == 0) begin
             length   = first_len;
@@ -332,8 +522,8 @@ module af_feed_walk
             for (int j = 0; j < int'(BEAT_BYTES); j++) begin
               length = length | (hi_hot[j] ? cand_len[j] : '0);
             end
-            is_short = (hi_hot & cand_short) != '0;
-            is_over  = runs_over(length, room);
+            is_short = (first_hot & second_short) != '0;
+            is_over  = (first_hot & second_over) != '0;
           end
           have_lo_d = 1'b0;
           if (is_short) begin
@@ -345,41 +535,48 @@ module af_feed_walk
             active_d = 1'b0;
             run = 1'b0;
           end else begin
-            if ((type_hot & keep) != '0) begin
+            if (type_kept) begin
               overflow = slot >= MSG_SLOTS;
               msg_valid[slot] = 1'b1;
               msg_start[slot] = next_d;
               msg_len[slot] = len_t'(length);
-              msg_pick[slot] = type_pick(type_hot, lane_pick);
+              msg_pick[slot] = type_sel;
               slot = slot + 1;
             end else begin
               ptype_d  = 1'b1;
               pstart_d = next_d;
               plen_d   = len_t'(length);
             end
+            moved = 1'b1;
             if (step == 0) begin
               next_d  = first_next;
               rel_d   = first_rel;
-              hot_d   = hot_after(start_rel + len_t'(first_len), beat_bytes);
+              hot_d   = first_lanes;
               at_end  = first_end;
               at_last = first_last;
             end else begin
-              next_d  = next_d + len_t'(length);
-              rel_d   = rel_d + len_t'(length);
-              hot_d   = hot_of(rel_d);
-              at_end  = length == 16'(room[LEN_W-1:0]);
-              at_last = length == 16'(room_less[LEN_W-1:0]);
+              next_d  = len_pick(hi_hot, cand_next);
+              rel_d   = len_pick(hi_hot, cand_rel);
+              hot_d   = lanes_pick(hi_hot, cand_hot);
+              at_end  = (first_hot & second_end) != '0;
+              at_last = (first_hot & second_last) != '0;
             end
-            lo_hot = lanes_pick(hi_hot, cand_lo_hot);
-            type_hot = lanes_pick(hi_hot, cand_type_hot);
-            hi_hot = lanes_pick(hi_hot, cand_hi_hot);
-            room = room - room_t'({1'b0, len_t'(length)});
-            room_less = room_less - room_t'({1'b0, len_t'(length)});
+            if (step == 0) begin
+              lo_kept = (hi_hot & after_lo_kept) != '0;
+            end else begin
+              lo_kept = (first_hot & second_lo_kept) != '0;
+            end
+            hi_kept   = (hi_hot & after_hi_kept) != '0;
+            type_kept = (hi_hot & after_type_kept) != '0;
+            lo_byte   = byte_pick(hi_hot, after_lo);
+            type_sel  = type_pick(hi_hot, after_pick);
+            hi_hot    = lanes_pick(hi_hot, cand_hi_hot);
           end
         end else begin
-          if ((lo_hot & keep) != '0) begin
+          if (lo_kept) begin
             have_lo_d = 1'b1;
-            lo_d = byte_pick(lo_hot, data);
+            lo_taken  = 1'b1;
+            lo_seen   = lo_byte;
           end
           run = 1'b0;
         end
@@ -390,25 +587,41 @@ module af_feed_walk
     if (run) begin
       if (at_end) begin
         active_d = 1'b0;
-      end else if ((lo_hot & keep) != '0) begin
+      end else if (lo_kept) begin
         if (at_last) begin
           msg_trunc = 1'b1;
           active_d  = 1'b0;
         end else begin
           have_lo_d = 1'b1;
-          lo_d = byte_pick(lo_hot, data);
+          lo_taken  = 1'b1;
+          lo_seen   = lo_byte;
         end
       end
     end
 
-    room_d = room;
+    // A low byte is held only when its high byte is not kept, so it is always the last kept byte of
+    // the beat (p_held_low_byte), and the steps only decide whether to take it.
+    if (lo_taken) begin
+      lo_d = last_byte;
+    end
 
-    // a single-step walk loads its first start here
-    if (STEPS == 1 && first) begin
-      next_d = len_t'(FEED_HDR);
-      rel_d  = head_rel - len_t'(beat_bytes);
-      hot_d  = hot_after(head_rel, beat_bytes);
-      room_d = first_room;
+    // The lane checks of the first beat cover only an offset 8 inside the beat, so the end flags
+    // are taken from the room itself when no length moved the start. This is off the step path.
+    at_end_d  = at_end;
+    at_last_d = at_last;
+    if (first && !moved) begin
+      at_end_d  = first_room == '0;
+      at_last_d = first_room == room_t'(1);
+    end
+    if (run_start && first && (first_room == '0)) begin
+      active_d = 1'b0;
+    end
+
+    // the payload end moves with the beat alone, whatever the steps did
+    if (first) begin
+      end_d = end_step(head_end_at, head_end_up, head_end_down, -signed'((LOW_W + 2)'(beat_bytes)));
+    end else begin
+      end_d = end_step(end_q, end_up, end_down, -signed'((LOW_W + 2)'(beat_bytes)));
     end
 
     // A new frame, or one that is no feed, clears the walk. The steps above read the registered
@@ -434,7 +647,9 @@ module af_feed_walk
       pstart_q <= '0;
       plen_q <= '0;
       pay_len_q <= '0;
-      room_q <= '0;
+      end_q <= '0;
+      at_end_q <= 1'b0;
+      at_last_q <= 1'b0;
     end else if (act) begin
       started_q <= on && !sof;
       active_q <= active_d;
@@ -447,7 +662,9 @@ module af_feed_walk
       pstart_q <= pstart_d;
       plen_q <= plen_d;
       pay_len_q <= pay_len;
-      room_q <= room_d;
+      end_q <= end_d;
+      at_end_q <= at_end_d;
+      at_last_q <= at_last_d;
     end
   end
 
@@ -488,6 +705,13 @@ module af_feed_walk
   assert property (p_hot_lane)
   else $error("registered lane of the next length out of step with the walk position");
 
+  property p_held_low_byte;
+    @(posedge clk) disable iff (!rst_n) (act && lo_taken) |-> (lo_seen == last_byte);
+  endproperty
+  a_held_low_byte :
+  assert property (p_held_low_byte)
+  else $error("held low byte is not the last kept byte of the beat");
+
   // the first step takes a held low byte only from lane -1
   property p_held_low_lane;
     @(posedge clk) disable iff (!rst_n) (act && run_start && have_lo_q) |-> (start_rel == '1);
@@ -496,13 +720,68 @@ module af_feed_walk
   assert property (p_held_low_lane)
   else $error("held low byte with the next start inside the beat");
 
-  property p_room;
+  // the room of lane 1 is the payload end, and each lane's room is one less than the one before
+  end_t end_here;
+  assign end_here = end_q;
+
+  for (genvar i = 0; i <= BEAT_BYTES; i++) begin : g_lane_room
+    a_lane_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      act |-> (lane_room[i] == end_q - end_t'(i) + end_t'(1)))
+    else $error("lane room out of step with the payload end");
+  end
+
+  property p_end_step;
     @(posedge clk) disable iff (!rst_n)
-      (act && !first) |-> (room_start == room_t'({1'b0, bound}) - room_t'({1'b0, start_next}));
+      act |-> (end_d == (first ? head_end_at : end_q) - end_t'(beat_bytes));
   endproperty
-  a_room :
-  assert property (p_room)
-  else $error("room before the payload end out of step with the next start");
+  a_end_step :
+  assert property (p_end_step)
+  else $error("payload end stepped by other than the beat's bytes");
+
+  // the payload end is the payload length less the beat offset, in the low bits
+  property p_end_offset;
+    @(posedge clk) disable iff (!rst_n)
+      (act && !first) |-> (len_t'(end_here[LEN_W-1:0]) == bound - offset);
+  endproperty
+  a_end_offset :
+  assert property (p_end_offset)
+  else $error("registered payload end out of step with the beat offset");
+
+  // the end flags give the room after the next start, whose lane comes registered
+  logic [IDX_W-1:0] hot_lane;
+  end_t start_pos;
+  assign hot_lane  = lane_of(hot_q);
+  assign start_pos = end_t'(hot_lane) - end_t'(1);
+
+  property p_end_flags;
+    @(posedge clk) disable iff (!rst_n)
+      (act && started_q && (hot_q != '0))
+      |-> ((at_end_q == (end_here == start_pos))
+           && (at_last_q == (end_here == start_pos + end_t'(1))));
+  endproperty
+  a_end_flags :
+  assert property (p_end_flags)
+  else $error("registered end flags out of step with the payload end");
+
+  property p_head_next;
+    @(posedge clk) disable iff (!rst_n) act |-> (head_hot == hot_of(
+        head_next
+    ));
+  endproperty
+  a_head_next :
+  assert property (p_head_next)
+  else $error("lane of payload offset 8 out of step with its position");
+
+  // before the walk starts, its position registers hold payload offset 8 and its lane
+  property p_head_loaded;
+    @(posedge clk) disable iff (!rst_n)
+      (act && !sof && first && on_early)
+      |-> ((rel_q == head_rel) && (hot_q == head_lane) && (next_q == len_t'(FEED_HDR)));
+  endproperty
+  a_head_loaded :
+  assert property (p_head_loaded)
+  else $error("walk position registers out of step with payload offset 8");
 
   // the position of payload offset 8 in the beat comes registered with its lane
   property p_first_position;
@@ -524,6 +803,25 @@ module af_feed_walk
   assert property (p_first_room)
   else $error("room after the packet header out of step with the payload length");
 
+  // the lane checks of the first beat agree with the room after the packet header
+  logic room_over;
+  logic room_end;
+  logic room_last;
+  assign room_over = runs_over(first_len, first_room);
+  assign room_end  = first_len == 16'(first_room[LEN_W-1:0]);
+  assign room_last = first_len + 16'd1 == 16'(first_room);
+
+  property p_head_checks;
+    @(posedge clk) disable iff (!rst_n)
+      (act && !sof && first && on && (hot_q != '0) && (STEPS > 1))
+      |-> ((start_end == (first_room == '0)) && (start_last == (first_room == room_t'(1)))
+           && (first_over == room_over)
+           && (room_over || ((first_end == room_end) && (first_last == room_last))));
+  endproperty
+  a_head_checks :
+  assert property (p_head_checks)
+  else $error("first beat checks out of step with the room after the packet header");
+
   property p_first_beat_empty;
     @(posedge clk) disable iff (!rst_n) (act && !sof && first && on && (STEPS == 1)) |-> !byte_here(
         len_t'(FEED_HDR) - offset, keep
@@ -532,5 +830,35 @@ module af_feed_walk
   a_first_beat_empty :
   assert property (p_first_beat_empty)
   else $error("payload byte 8 in the first walk beat needs STEPS of 2");
+
+  // The first walk beat holds the low byte of the UDP length, HEAD_GAP bytes before the first
+  // length prefix, so a length that goes on leaves the second prefix for a later beat.
+  property p_first_steps;
+    @(posedge clk) disable iff (!rst_n)
+      (act && !sof && first && on) |-> ((head_rel - len_t'(HEAD_GAP)) < len_t'(BEAT_BYTES));
+  endproperty
+  a_first_steps :
+  assert property (p_first_steps)
+  else $error("first walk beat without the low byte of the UDP length");
+
+  if ((STEPS > 1) && (HEAD_GAP + MSG_MIN < BEAT_BYTES)) begin : g_first_steps_check
+    $error("a second length prefix can share the first walk beat");
+  end
+
+  // the checks of a later step are gathered for the second length only
+  if (STEPS > 2) begin : g_steps_check
+    $error("the walk reads at most two length prefixes per beat");
+  end
+
+  // the registered walk flag differs only where the UDP length byte, and so the walk, is not kept
+  property p_early_start;
+    @(posedge clk) disable iff (!rst_n)
+      (act && !sof && first && (on != on_early)) |-> (on_early && ((keep & lanes_from(
+        head_rel - len_t'(HEAD_GAP)
+    )) == '0));
+  endproperty
+  a_early_start :
+  assert property (p_early_start)
+  else $error("registered walk flag differs where the walk has kept lanes");
 
 endmodule

@@ -334,6 +334,7 @@ module af_frame_parser
   logic csum_bad;
   len_t walk_offset_next;
   len_t walk_first;
+  logic [BEAT_BYTES-1:0] walk_first_lane;
 
   af_ipv4_csum #(
       .hdr_pos_t(hdr_pos_t),
@@ -381,9 +382,22 @@ module af_frame_parser
                          | len_t'(unsigned'(hdr_pos_t'(0) - hdr_to[t] - hdr_pos_t'(UDP_HDR)));
       end
     end
-    // payload offset 8 relative to lane 0 of the next beat
-    walk_first = len_t'(FEED_HDR) - walk_offset_next;
-    csum_bad   = ip_complete && (ihl_q >= IHL_MIN) && !csum_folds;
+    csum_bad = ip_complete && (ihl_q >= IHL_MIN) && !csum_folds;
+
+    // Payload offset 8 relative to lane 0 of the next beat, and the lane of its length high byte,
+    // are taken from the header end of each tag count with one add or a compare, to keep them
+    // off the payload offset's subtracts.
+    walk_first = '0;
+    walk_first_lane = '0;
+    for (int unsigned t = 0; t <= MAX_TAGS; t++) begin
+      if (tag_hot[t]) begin
+        walk_first = walk_first | len_t'(unsigned'(hdr_to[t] + hdr_pos_t'(UDP_HDR + FEED_HDR)));
+        for (int k = 0; k < int'(BEAT_BYTES); k++) begin
+          walk_first_lane[k] = walk_first_lane[k]
+                             || (hdr_to[t] == hdr_pos_t'(k) - hdr_pos_t'(UDP_HDR + FEED_HDR + 1));
+        end
+      end
+    end
   end
 
   // length prediction, registered for the beats after the total length
@@ -494,6 +508,7 @@ module af_frame_parser
   end
 
   // feed message walk
+  logic walk_on_early;
   len_t pay_len;
   logic [LEN_W:0] first_room;
   len_t walk_offset;
@@ -501,6 +516,10 @@ module af_frame_parser
   len_t [BEAT_BYTES-1:0] lane_offset;
 
   always_comb begin
+    // The walk starts its steps on the flag taken from registers alone, without the keep of the
+    // UDP length byte, which comes late.
+    walk_on_early = ipv4_q && ver_seen_q && udp_ok_q && ((udp_lanes_q[3] != '0) || udp_before_q[3]);
+
     if (udp_len < 16'(UDP_HDR)) begin
       pay_len = '0;
     end else if (udp_len - 16'(UDP_HDR) > 16'(LEN_MAX)) begin
@@ -542,10 +561,14 @@ module af_frame_parser
       .act       (act),
       .sof       (sof),
       .on        (walk_on),
+      .on_early  (walk_on_early),
       .pay_len   (pay_len),
       .first_room(first_room),
+      .udp_len_hi(udp_q[2]),
       .offset    (walk_offset),
       .head_rel  (walk_first_q),
+      .head_next (walk_first),
+      .head_hot  (walk_first_lane),
       .head_lane (walk_first_lane_q),
       .beat_bytes(nbytes),
       .keep      (keep_open),
