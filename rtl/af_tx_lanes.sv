@@ -33,7 +33,6 @@ module af_tx_lanes
 );
 
   localparam int unsigned SYNC_W = 2;
-  localparam logic [TAKE_W-1:0] TAKE_ONE = TAKE_W'(1'b1);
   localparam logic [TAKE_W-1:0] TAKE_TWO = 2'd2;
   localparam int unsigned SCRAMBLER_W = 58;
   localparam int unsigned SCRAMBLER_TAP = 39;
@@ -42,7 +41,7 @@ module af_tx_lanes
   localparam int unsigned PTR_W = $clog2(FIFO_DEPTH);
   localparam int unsigned COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned WRITES = SLOTS + 1;
-  localparam int unsigned HEADS = LANES + 1;
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned START_LEAD = 2;
   localparam int unsigned INTERVAL_W = 16;
 
@@ -192,15 +191,27 @@ module af_tx_lanes
   logic [PTR_W-1:0] wr_ptr_q;
   logic [PTR_W-1:0] rd_ptr_q;
   logic [COUNT_W-1:0] count_q;
+  logic [COUNT_W-1:0] read_q;
+  logic [COUNT_W-1:0] fifo_count;
+  logic [PTR_W-1:0] head_ptr;
   logic [TAKE_W-1:0] wide_take;
   logic [TAKE_W-1:0] valid_count;
   logic wide_fast;
-  entry_t [WRITES-1:0] write_entry;
+  entry_t [SLOTS-1:0] stream_entry;
+  entry_t start_entry;
   logic [COUNT_W-1:0] write_count;
+  logic [FIFO_DEPTH-1:0] stream_hit;
+  logic [FIFO_DEPTH-1:0] start_slot;
+  logic [FIFO_DEPTH-1:0][SLOT_W-1:0] stream_pick;
   logic [COUNT_W-1:0] read_count;
   logic round;
 
-  assign fifo_empty  = (count_q == '0);
+  // A round's read is taken off the pointer and the count in the cycle after the round, which
+  // never holds a request in 40GBASE-R. This keeps the round selection off the pointer registers.
+  // Until then count_q still counts the entries just read, and fifo_count is the true fill.
+  assign fifo_count  = count_q - read_q;
+  assign head_ptr    = rd_ptr_q + PTR_W'(read_q);
+  assign fifo_empty  = (count_q == read_q);
   assign valid_count = blk[1].valid ? TAKE_TWO : TAKE_W'(blk[0].valid);
 
   // A stream block is taken only with room for two more and a start block, so the start block of a
@@ -208,9 +219,9 @@ module af_tx_lanes
   always_comb begin
     if (single_lane) begin
       wide_take = '0;
-    end else if (count_q <= COUNT_W'(FIFO_DEPTH - WRITES)) begin
+    end else if (fifo_count <= COUNT_W'(FIFO_DEPTH - WRITES)) begin
       wide_take = valid_count;
-    end else if (count_q <= COUNT_W'(FIFO_DEPTH - WRITES + 1)) begin
+    end else if (fifo_count <= COUNT_W'(FIFO_DEPTH - WRITES + 1)) begin
       wide_take = TAKE_W'(blk[0].valid);
     end else begin
       wide_take = '0;
@@ -221,50 +232,42 @@ module af_tx_lanes
   assign blk_take  = single_lane ? TAKE_W'(single_take) : wide_take;
 
   always_comb begin
-    entry_t entry;
-    write_entry = '0;
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      entry.block = blk[slot].block;
-      entry.order = blk[slot].order;
-      entry.start = blk[slot].start;
-      entry.last = blk[slot].last;
-      entry.stamp = blk[slot].stamp;
-      write_entry[slot] = entry;
-    end
-    entry.block = BLOCK_START;
-    entry.order = 1'b1;
-    entry.start = 1'b1;
-    entry.last  = 1'b0;
-    entry.stamp = fire.stamp;
-    if (wide_take == TAKE_TWO) begin
-      write_entry[2] = entry;
-    end else if (wide_take == TAKE_ONE) begin
-      write_entry[1] = entry;
-    end else begin
-      write_entry[0] = entry;
+      stream_entry[slot].block = blk[slot].block;
+      stream_entry[slot].order = blk[slot].order;
+      stream_entry[slot].start = blk[slot].start;
+      stream_entry[slot].last  = blk[slot].last;
+      stream_entry[slot].stamp = blk[slot].stamp;
     end
   end
+
+  assign start_entry.block = BLOCK_START;
+  assign start_entry.order = 1'b1;
+  assign start_entry.start = 1'b1;
+  assign start_entry.last = 1'b0;
+  assign start_entry.stamp = fire.stamp;
 
   assign write_count = COUNT_W'(wide_take) + COUNT_W'(wide_fast);
 
-  always_ff @(posedge clk) begin
+  // Write slot of every entry. fast_start settles late, so it only gates the start slot at the
+  // last step into the FIFO and the head registers.
+  always_comb begin
     for (int unsigned index = 0; index < FIFO_DEPTH; index++) begin
       logic [PTR_W-1:0] offset;
       offset = PTR_W'(index) - wr_ptr_q;
-      for (int unsigned write = 0; write < WRITES; write++) begin
-        if ((offset == PTR_W'(write)) && (COUNT_W'(write) < write_count)) begin
-          fifo_mem[index] <= write_entry[write];
-        end
-      end
+      stream_hit[index] = (offset < PTR_W'(wide_take));
+      start_slot[index] = (offset == PTR_W'(wide_take));
+      stream_pick[index] = offset[SLOT_W-1:0];
     end
   end
 
-  // The read count settles late, so the next count is ready for each value of it.
-  logic [HEADS-1:0][COUNT_W-1:0] count_next;
-
-  always_comb begin
-    for (int unsigned used = 0; used < HEADS; used++) begin
-      count_next[used] = count_q + write_count - COUNT_W'(used);
+  always_ff @(posedge clk) begin
+    for (int unsigned index = 0; index < FIFO_DEPTH; index++) begin
+      if (wide_fast && start_slot[index]) begin
+        fifo_mem[index] <= start_entry;
+      end else if (stream_hit[index]) begin
+        fifo_mem[index] <= stream_entry[stream_pick[index]];
+      end
     end
   end
 
@@ -273,19 +276,35 @@ module af_tx_lanes
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
       count_q  <= '0;
+      read_q   <= '0;
     end else begin
       wr_ptr_q <= wr_ptr_q + PTR_W'(write_count);
-      rd_ptr_q <= rd_ptr_q + PTR_W'(read_count);
-      count_q  <= count_next[read_count];
+      rd_ptr_q <= head_ptr;
+      count_q  <= fifo_count + write_count;
+      read_q   <= read_count;
     end
   end
 
-  // FIFO head, one entry more than a round so a start in the last position can see its next block
-  entry_t [HEADS-1:0] head;
+  // Head registers. The first four entries are kept in flops next to the FIFO, loaded with the
+  // entries as they will stand in the next cycle, so the round starts from flops rather than from
+  // the storage mux.
+  entry_t [LANES-1:0] head_q;
 
-  always_comb begin
-    for (int unsigned index = 0; index < HEADS; index++) begin
-      head[index] = fifo_mem[rd_ptr_q+PTR_W'(index)];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q <= '0;
+    end else begin
+      for (int unsigned index = 0; index < LANES; index++) begin
+        logic [PTR_W-1:0] entry_ptr;
+        entry_ptr = head_ptr + PTR_W'(index);
+        if (wide_fast && start_slot[entry_ptr]) begin
+          head_q[index] <= start_entry;
+        end else if (stream_hit[entry_ptr]) begin
+          head_q[index] <= stream_entry[stream_pick[entry_ptr]];
+        end else begin
+          head_q[index] <= fifo_mem[entry_ptr];
+        end
+      end
     end
   end
 
@@ -294,62 +313,80 @@ module af_tx_lanes
   // only with 5 - k blocks of its frame behind it. That fills the round and leaves two blocks of
   // lead, which the framer's single-block cycles near a frame's end can eat while rounds come two
   // cycles apart.
-  typedef enum logic [1:0] {
-    SEL_ENTRY,
-    SEL_IDLE,
-    SEL_ERROR
-  } sel_e;
+  //
+  // Every position has one flag per state it can be reached in (between frames or in a frame, with
+  // 0 to LANES entries used), and each step is a level of AND-OR gates. This keeps the entry count
+  // out of an adder chain through the four positions.
+  localparam int unsigned USED_STATES = LANES + 1;
 
-  sel_e [LANES-1:0] sel;
-  logic [LANES-1:0][$clog2(HEADS)-1:0] sel_index;
+  logic [FIFO_DEPTH-1:0] count_above;
+  logic [LANES:0][USED_STATES-1:0] between_at;
+  logic [LANES:0][USED_STATES-1:0] frame_at;
+  logic [LANES-1:0][USED_STATES-1:0] take_at;
+  logic [LANES-1:0][USED_STATES-1:0] start_at;
+  logic [LANES-1:0] error_at;
   logic round_in_frame;
   logic round_underrun;
   logic round_start;
   logic round_start_in_frame;
-  logic [$clog2(HEADS)-1:0] round_start_index;
   logic round_lat;
+  logic [STAMP_W-1:0] round_latency;
   logic [COUNT_W-1:0] round_used;
 
   always_comb begin
-    logic [COUNT_W-1:0] used;
-    logic frame;
-    logic [COUNT_W-1:0] need;
-    used = '0;
-    frame = in_frame_q;
-    round_underrun = 1'b0;
-    round_start = 1'b0;
+    for (int unsigned index = 0; index < FIFO_DEPTH; index++) begin
+      count_above[index] = (count_q > COUNT_W'(index));
+    end
+  end
+
+  always_comb begin
+    between_at = '0;
+    frame_at = '0;
+    take_at = '0;
+    start_at = '0;
+    error_at = '0;
     round_start_in_frame = 1'b0;
-    round_start_index = '0;
-    round_lat = 1'b0;
+    between_at[0][0] = !in_frame_q;
+    frame_at[0][0] = in_frame_q;
     for (int unsigned pos = 0; pos < LANES; pos++) begin
-      need = COUNT_W'(START_LEAD + LANES - 1 - pos);
-      sel[pos] = SEL_IDLE;
-      sel_index[pos] = $clog2(HEADS)'(used);
-      if (frame) begin
-        if (count_q > used) begin
-          sel[pos] = SEL_ENTRY;
-          frame = !head[used].last;
-          round_start_in_frame = round_start_in_frame || head[used].start;
-          used = used + 1'b1;
-        end else begin
-          sel[pos] = SEL_ERROR;
-          round_underrun = 1'b1;
-        end
-      end else if ((count_q > used) && !head[used].start) begin
-        sel[pos] = SEL_ENTRY;
-        used = used + 1'b1;
-      end else if (count_q > used + need) begin
-        sel[pos] = SEL_ENTRY;
-        frame = 1'b1;
-        round_start = 1'b1;
-        round_start_index = $clog2(HEADS)'(used);
-        round_lat = head[used].order;
-        used = used + 1'b1;
+      for (int unsigned used = 0; used <= pos; used++) begin
+        logic lead;
+        logic frame_take;
+        logic idle_take;
+        logic start_take;
+        lead = count_above[used+START_LEAD+LANES-1-pos];
+        frame_take = frame_at[pos][used] && count_above[used];
+        idle_take = between_at[pos][used] && count_above[used] && !head_q[used].start;
+        start_take = between_at[pos][used] && head_q[used].start && lead;
+        take_at[pos][used] = frame_take || idle_take || start_take;
+        start_at[pos][used] = start_take;
+        error_at[pos] = error_at[pos] || (frame_at[pos][used] && !count_above[used]);
+        round_start_in_frame = round_start_in_frame || (frame_take && head_q[used].start);
+
+        between_at[pos+1][used+1] = between_at[pos+1][used+1] || idle_take
+            || (frame_take && head_q[used].last);
+        frame_at[pos+1][used+1] = frame_at[pos+1][used+1] || start_take
+            || (frame_take && !head_q[used].last);
+        between_at[pos+1][used] = between_at[pos+1][used]
+            || (between_at[pos][used] && !idle_take && !start_take);
+        frame_at[pos+1][used] = frame_at[pos+1][used]
+            || (frame_at[pos][used] && !count_above[used]);
       end
     end
-    round_in_frame = frame;
-    round_used = used;
   end
+
+  always_comb begin
+    round_used = '0;
+    for (int unsigned used = 0; used < USED_STATES; used++) begin
+      if (between_at[LANES][used] || frame_at[LANES][used]) begin
+        round_used = round_used | COUNT_W'(used);
+      end
+    end
+  end
+
+  assign round_in_frame = |frame_at[LANES];
+  assign round_underrun = |error_at;
+  assign round_start = |start_at;
 
   logic [LANES-1:0][BLOCK_W-1:0] round_block;
   logic [LANES-1:0][PAYLOAD_W-1:0] round_scrambled;
@@ -357,14 +394,18 @@ module af_tx_lanes
 
   always_comb begin
     logic [SCRAMBLER_W-1:0] state;
+    logic [BLOCK_W-1:0] chosen;
     state = scrambler_q;
     for (int unsigned pos = 0; pos < LANES; pos++) begin
-      case (sel[pos])
-        SEL_ENTRY: round_block[pos] = head[sel_index[pos]].block;
-        SEL_ERROR: round_block[pos] = BLOCK_ERROR;
-        SEL_IDLE:  round_block[pos] = BLOCK_IDLE;
-        default:   round_block[pos] = BLOCK_IDLE;
-      endcase
+      chosen = '0;
+      for (int unsigned used = 0; used < LANES; used++) begin
+        chosen = chosen | ({BLOCK_W{take_at[pos][used]}} & head_q[used].block);
+      end
+      if (take_at[pos] == '0) begin
+        round_block[pos] = error_at[pos] ? BLOCK_ERROR : BLOCK_IDLE;
+      end else begin
+        round_block[pos] = chosen;
+      end
       {state, round_scrambled[pos]} = scramble(state, round_block[pos][BLOCK_W-1:SYNC_W]);
     end
     round_scrambler_next = state;
@@ -466,14 +507,31 @@ module af_tx_lanes
     tx_valid <= tx_ready;
   end
 
-  // Latency, in the cycle the start block is at tx_block. Each FIFO head gets its own difference
-  // so the subtraction stays off the round selection.
+  // Latency, in the cycle the start block is at tx_block. Each head entry gets its own difference
+  // so the subtraction stays off the round selection. A round can hold two starts only around a
+  // frame shorter than the round, and then the later start is reported.
   logic lat_load;
-  logic [HEADS-1:0][STAMP_W-1:0] head_latency;
+  logic [LANES-1:0][STAMP_W-1:0] head_latency;
+  logic [LANES-1:0] start_used;
 
   always_comb begin
-    for (int unsigned index = 0; index < HEADS; index++) begin
-      head_latency[index] = stamp + 1'b1 - head[index].stamp;
+    for (int unsigned index = 0; index < LANES; index++) begin
+      head_latency[index] = stamp + 1'b1 - head_q[index].stamp;
+    end
+  end
+
+  always_comb begin
+    start_used = '0;
+    for (int unsigned pos = 0; pos < LANES; pos++) begin
+      start_used = start_used | start_at[pos][LANES-1:0];
+    end
+    round_lat = 1'b0;
+    round_latency = '0;
+    for (int unsigned used = 0; used < LANES; used++) begin
+      if (start_used[used]) begin
+        round_lat = head_q[used].order;
+        round_latency = head_latency[used];
+      end
     end
   end
 
@@ -488,7 +546,7 @@ module af_tx_lanes
       if (request && lat_wanted) begin
         lat_cycles <= lat_next;
       end else if (round && round_start && round_lat) begin
-        lat_cycles <= head_latency[round_start_index];
+        lat_cycles <= round_latency;
       end
     end
   end
@@ -509,6 +567,8 @@ module af_tx_lanes
   // checks
   logic [INTERVAL_W:0] chk_rounds_q;
   logic chk_marker_seen_q;
+  logic [LANES-1:0] chk_head_match;
+  logic [2*USED_STATES-1:0] chk_round_state;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -522,6 +582,29 @@ module af_tx_lanes
       chk_marker_seen_q <= chk_marker_seen_q || marker_round;
     end
   end
+
+  always_comb begin
+    for (int unsigned index = 0; index < LANES; index++) begin
+      logic [PTR_W-1:0] entry_ptr;
+      entry_ptr = rd_ptr_q + PTR_W'(index);
+      chk_head_match[index] = (count_q <= COUNT_W'(index))
+          || (head_q[index] == fifo_mem[entry_ptr]);
+    end
+  end
+
+  assign chk_round_state = {between_at[LANES], frame_at[LANES]};
+
+  a_head_registers :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_head_match == '1)
+  else $error("af_tx_lanes: head registers differ from the FIFO entries");
+
+  a_read_before_round :
+  assert property (@(posedge clk) disable iff (!rst_n) wide_round |-> (read_q == '0))
+  else $error("af_tx_lanes: round while the previous read is still pending");
+
+  a_one_state :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(chk_round_state))
+  else $error("af_tx_lanes: round selection in more than one state");
 
   a_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -548,7 +631,8 @@ module af_tx_lanes
 
   a_round_idle_between_frames :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !in_frame_q && (count_q != '0) && !head[0].start |-> (head[0].block == BLOCK_IDLE))
+    !in_frame_q && (read_q == '0) && (count_q != '0) && !head_q[0].start
+    |-> (head_q[0].block == BLOCK_IDLE))
   else $error("af_tx_lanes: frame block outside a frame at the FIFO head");
 
   a_mode_quiet :
@@ -570,7 +654,7 @@ module af_tx_lanes
 
   a_fifo_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-    count_q + write_count <= COUNT_W'(FIFO_DEPTH) + read_count)
+    fifo_count + write_count <= COUNT_W'(FIFO_DEPTH) + read_count)
   else $error("af_tx_lanes: block FIFO overflow");
 
   a_fifo_single_lane :
