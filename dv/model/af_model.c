@@ -90,6 +90,7 @@ struct am_lane {
 struct read_entry {
   unsigned long long payload, stamp, leave;
   unsigned sync;
+  int slot;
 };
 
 #define READ_QUEUE 64
@@ -211,6 +212,10 @@ static struct {
 
   struct am_lane am[LANES];
   int align, next_pcs, load_only, mode_settle, round_mark, last_slot, loose_close;
+
+  /* frame boundaries of the beat whose slot 0 was decoded last, and beats with two of them */
+  int beat_closed, beat_opened;
+  unsigned beats[AFM_BEAT_KINDS];
   unsigned long long stamp, aggregate_hist, aligned_cycle, last_leave, block_clock;
   struct read_entry reads[READ_QUEUE];
   unsigned read_head, read_len;
@@ -1105,9 +1110,34 @@ static unsigned long long descramble_aggregate(unsigned long long payload)
   return out;
 }
 
+/* A start in slot 0 that closes a frame with the new frame opening in slot 1, or a frame opened
+   in slot 0 that a terminate or another control block ends in slot 1. */
+static void beat_boundaries(int slot, int state_before, int opened)
+{
+  if (slot == 0) {
+    m.beat_closed = state_before == RX_FRAME && m.rx_state == RX_PREAMBLE;
+    m.beat_opened = opened && m.rx_state == RX_FRAME;
+    return;
+  }
+  if (m.beat_closed && opened)
+    m.beats[m.rx_start_lane4 ? AFM_BEAT_CLOSE_SOF_12 : AFM_BEAT_CLOSE_SOF_8]++;
+  if (m.beat_opened && state_before == RX_FRAME && m.rx_state == RX_IDLE)
+    m.beats[AFM_BEAT_SOF_EOF]++;
+  m.beat_closed = 0;
+  m.beat_opened = 0;
+}
+
+unsigned afm_beat_count(unsigned kind)
+{
+  return kind < AFM_BEAT_KINDS ? m.beats[kind] : 0;
+}
+
 /* every block that has reached the decoder by this cycle */
 static void decode_due(unsigned long long now)
 {
+  int state;
+  unsigned recs;
+
   while (m.read_len && m.reads[m.read_head].leave <= now) {
     struct read_entry *r = &m.reads[m.read_head];
     unsigned long long plain = descramble_aggregate(r->payload);
@@ -1121,7 +1151,10 @@ static void decode_due(unsigned long long now)
     m.block_index++;
     if (r->sync != 1 && r->sync != 2)
       count(AF_CNT_SYNC_HDR);
+    state = m.rx_state;
+    recs = m.rec_count;
     decode(plain, r->sync);
+    beat_boundaries(r->slot, state, m.rec_count != recs);
   }
 }
 
@@ -1215,6 +1248,7 @@ static void read_out(void)
     r->sync = e->sync;
     r->stamp = m.stamp;
     r->leave = leave;
+    r->slot = slot;
     m.read_len++;
     m.last_leave = leave;
     m.last_slot = slot;

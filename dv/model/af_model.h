@@ -58,6 +58,12 @@ void afm_copy_backpressure(unsigned applied);
 /* STATUS block lock, marker lock and ALIGNED as the model holds them */
 unsigned afm_status(void);
 
+/* Beats with two frame boundaries in 40GBASE-R, as the read-out pairs the blocks: a start in
+   slot 0 closing a frame with the new frame's first byte at beat byte 8 or 12, and a frame that
+   opens and ends in one beat */
+enum { AFM_BEAT_CLOSE_SOF_8, AFM_BEAT_CLOSE_SOF_12, AFM_BEAT_SOF_EOF, AFM_BEAT_KINDS };
+unsigned afm_beat_count(unsigned kind);
+
 /* counters and results */
 unsigned afm_counter(unsigned index);
 int afm_counter_check(unsigned index, unsigned value);

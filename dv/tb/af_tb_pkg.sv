@@ -38,6 +38,7 @@ package af_tb_pkg;
   import "DPI-C" function int unsigned afm_orders_seen();
   import "DPI-C" function int afm_final();
   import "DPI-C" function int unsigned afm_status();
+  import "DPI-C" function int unsigned afm_beat_count(input int unsigned kind);
 `endif
 
   // register selectors, in the order of the list in af_tb_dpi.c

@@ -893,6 +893,176 @@ task automatic corner40(inout int unsigned instr);
 endtask
 
 //----------------------------------------------------------------------------------------------
+// 40GBASE-R beats with two frame boundaries
+//----------------------------------------------------------------------------------------------
+
+// Read-out pairs PCS lanes 0 and 1, then 2 and 3, only when the four blocks of a round arrive
+// together. The lanes run with no skew, so we give them the same credit once they have sent the same
+// number of blocks, and check that they stay in step on the same round.
+function automatic bit lanes_match();
+  longint round0 = (u_lane0.last_index - u_lane0.source_base) / 4;
+  if (u_lane1.valid != u_lane0.valid || u_lane2.valid != u_lane0.valid || u_lane3.valid != u_lane0.valid) return 0;
+  if ((u_lane1.last_index - u_lane0.source_base) / 4 != round0) return 0;
+  if ((u_lane2.last_index - u_lane0.source_base) / 4 != round0) return 0;
+  return (u_lane3.last_index - u_lane0.source_base) / 4 == round0;
+endfunction
+
+task automatic lanes_in_step();
+  real lowest;
+  int steady;
+  for (int tries = 0; tries < 2000; tries++) begin
+    after_edge();
+    if (lane_ticks[1] != lane_ticks[0] || lane_ticks[2] != lane_ticks[0] || lane_ticks[3] != lane_ticks[0]) continue;
+    lowest = u_lane0.credit;
+    if (u_lane1.credit < lowest) lowest = u_lane1.credit;
+    if (u_lane2.credit < lowest) lowest = u_lane2.credit;
+    if (u_lane3.credit < lowest) lowest = u_lane3.credit;
+    u_lane0.credit = lowest;
+    u_lane1.credit = lowest;
+    u_lane2.credit = lowest;
+    u_lane3.credit = lowest;
+    steady = 0;
+    after_edge();
+    after_edge();
+    while (steady < 200 && lanes_match()) begin
+      steady++;
+      after_edge();
+    end
+    if (steady == 200) return;
+  end
+  fail("the 40GBASE-R lanes never run in step");
+endtask
+
+// feed frame of exactly the given length with one trigger
+function automatic feed_frame sized_trigger_frame(input int unsigned instr, input int length);
+  feed_frame frame = new_feed(9);
+  frame.add_trigger(instr, 0, 50);
+  frame.add_filler(length - 74);
+  frame.build();
+  if (frame.bytes.size() != length) fail($sformatf("trigger frame of %0d bytes, wanted %0d", frame.bytes.size(), length));
+  return frame;
+endfunction
+
+// The frames of one case go to the lane model in one time step, so the dealer sees them as one
+// stream. The first start then takes PCS lane 0 of a fresh round.
+task automatic wait_dealer_idle();
+  while (!u_lane0.idle_now()) @(posedge clk);
+  after_edge();
+endtask
+
+// The model's read-out must have put the case's two boundaries in one beat, or the case has
+// missed what it is for.
+function automatic int unsigned beats_of(input int kind);
+`ifndef AF_TB_NO_MODEL
+  return afm_beat_count(kind);
+`else
+  return 0;
+`endif
+endfunction
+
+task automatic check_beat(input string label, input int kind, input int unsigned count_before);
+  string names[3] = '{"a close with the new frame at beat byte 8", "a close with the new frame at beat byte 12",
+                      "a frame opening and ending"};
+  if (beats_of(kind) != count_before + 1) fail($sformatf("%s: %0d beats with %s, expected one", label, beats_of(kind) - count_before, names[kind]));
+endtask
+
+task automatic check_deltas(input string label, input int frames_delta, input int pass_delta, input int fail_delta,
+                            input int sequence_delta, input int pcs_delta, input int runt_delta);
+  read_counters();
+  if (counter_delta(0) != frames_delta || counter_delta(1) != pass_delta || counter_delta(2) != fail_delta
+      || counter_delta(5) != sequence_delta || counter_delta(6) != pcs_delta || counter_delta(10) != runt_delta) begin
+    fail($sformatf("%s: RX_FRAMES %0d, RX_PASS %0d, RX_FAIL %0d, SEQUENCE %0d, FRAME_PCS %0d, RUNT %0d, expected %0d %0d %0d %0d %0d %0d",
+                   label, counter_delta(0), counter_delta(1), counter_delta(2), counter_delta(5), counter_delta(6),
+                   counter_delta(10), frames_delta, pass_delta, fail_delta, sequence_delta, pcs_delta, runt_delta));
+  end
+endtask
+
+task automatic test_boundary40();
+  feed_frame frame;
+  int frame_id;
+  int cut_id;
+  int id;
+  int unsigned instr = 32'h7800;
+  int unsigned beats_before;
+  byte unsigned runt_bytes[$];
+  int no_ids[$];
+  int no_ends[$];
+  string label;
+  // lengths of the cut frame whose closing start lands on PCS lane 0 (11 and 15 data blocks
+  // after a start on PCS lane 0) and on PCS lane 2 (13 blocks)
+  int cut_lengths[3] = '{88, 120, 104};
+
+  if (mode != 2) begin
+    fail("the boundary test runs in 40GBASE-R only");
+    finish_test();
+  end
+  bring_up();
+  lanes_in_step();
+
+  // A start closes a frame that has no terminate, and the next frame's first data block is
+  // beside it in the same beat. A 0x78 start opens the new frame at beat byte 8, a 0x33 start
+  // (four idles first) at beat byte 12.
+  for (int lane4 = 0; lane4 < 2; lane4++) begin
+    foreach (cut_lengths[c]) begin
+      label = $sformatf("%s start closing a frame of %0d bytes on PCS lane %0d", lane4 ? "0x33" : "0x78",
+                        cut_lengths[c], (c == 2) ? 2 : 0);
+      arm(instr);
+      arm(instr + 1);
+      wait_dealer_idle();
+      counter_delta_start();
+      wait_dealer_idle();
+      u_lane0.allow_lane4 = lane4;
+      beats_before = beats_of(lane4);
+      frame = sized_trigger_frame(instr, cut_lengths[c]);
+      u_lane0.fault_byte = 0;
+      u_lane0.fault_kind = 8;
+      void'(send_feed(frame, 1, 0));
+      cut_id = next_trigger - 1;
+      if (lane4) for (int i = 0; i < 4; i++) u_lane0.push_char(CH_IDLE, 1, -1, 0, 0);
+      id = trigger_frame(instr + 1, 24, 0, frame_id);
+      settle(200);
+      u_lane0.allow_lane4 = 0;
+      expect_outcome(cut_id, NONE | KILLED, {label, ", trigger in the cut frame"});
+      expect_outcome(id, GOOD, {label, ", trigger in the next frame"});
+      check_deltas(label, 2, 1, 1, 1, 1, 0);
+      check_beat(label, lane4, beats_before);
+      instr += 2;
+    end
+  end
+
+  // A frame of 4 to 15 bytes whose one data block and terminate share a beat: its start on PCS
+  // lane 1 or 3 behind idle blocks, each followed by a feed frame with a trigger
+  for (int lane4 = 0; lane4 < 2; lane4++) begin
+    for (int start_lane = 1; start_lane < 4; start_lane += 2) begin
+      for (int tail = 0; tail < 8; tail++) begin
+        int length = (lane4 ? 4 : 8) + tail;
+        label = $sformatf("%0d-byte frame after a %s start on PCS lane %0d", length, lane4 ? "0x33" : "0x78",
+                          start_lane);
+        arm(instr);
+        wait_dealer_idle();
+        counter_delta_start();
+        wait_dealer_idle();
+        u_lane0.allow_lane4 = lane4;
+        beats_before = beats_of(2);
+        runt_bytes.delete();
+        for (int i = 0; i < length; i++) runt_bytes.push_back(8'hA0 + i);
+        for (int i = 0; i < start_lane; i++) u_lane0.send_raw(idle_block());
+        if (lane4) for (int i = 0; i < 4; i++) u_lane0.push_char(CH_IDLE, 1, -1, 0, 0);
+        u_lane0.send_frame(runt_bytes, new_frame(1), 12, no_ids, no_ends);
+        id = trigger_frame(instr, 16, 0, frame_id);
+        settle(200);
+        u_lane0.allow_lane4 = 0;
+        expect_outcome(id, GOOD, {label, ", trigger in the next frame"});
+        check_deltas(label, 2, 1, 1, 0, 0, 1);
+        check_beat(label, 2, beats_before);
+        instr++;
+      end
+    end
+  end
+  finish_test();
+endtask
+
+//----------------------------------------------------------------------------------------------
 // mode changes 10GBASE-R to 40GBASE-R and back, with the datapath disabled
 //----------------------------------------------------------------------------------------------
 
@@ -1941,6 +2111,7 @@ task automatic run_test(input string name);
     "b2b": test_b2b();
     "noise": test_noise();
     "corner": test_corner();
+    "boundary": test_boundary40();
     "los": test_los();
     "host": test_host();
     "reset": test_reset();

@@ -118,6 +118,11 @@ test-top-corner-40g: $(TB_DEPS)
 	  $(call sim_plusarg,AM_CUSTOM=1))
 	$(call tb_pcap,corner-40g,100)
 
+# lanes without skew and in step, so that read-out pairs PCS lanes 0 and 1, then 2 and 3
+test-top-boundary-40g: $(TB_DEPS)
+	$(call tb_sim,boundary-40g,boundary,2,74,$(call sim_plusarg,SKEW=0) $(call sim_plusarg,WATCHDOG=400000))
+	$(call tb_pcap,boundary-40g,30)
+
 test-top-los-40g: $(TB_DEPS)
 	$(call tb_sim,los-40g,los,2,83,)
 	$(call tb_pcap,los-40g,1)
