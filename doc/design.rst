@@ -233,6 +233,13 @@ block is a constant, and the fire register drives it straight into the output st
 RAM read starts from the compare stage, because the template index is in the table entry, so the
 first data beat is ready one cycle after the fire. The requirement is 16 cycles in every mode.
 
+In 40GBASE-R the start block is written into the output stage's block FIFO in the fire cycle and
+waits there for the two blocks of lead that the start rule asks for (see Transmit), which the
+framer delivers one and two cycles after the fire. Together with a TX marker round this can take
+two cycles more than the table's 13, and ``test-top-latency-fast-40g`` measures 10 to 15 cycles
+on orders that start at once. An order that the 40G margin defers starts in the cycle after its
+frame's pass from the lines the framer read for it at the fire.
+
 Frames and verdicts
 -------------------
 

@@ -7,36 +7,58 @@ its reason. None of them lets an order on a failed frame leave with a good FCS.
 Not built
 ---------
 
-* 40GBASE-R is specified but not built: there is no marker lock, deskew, lane distribution or BIP,
-  and in that mode the block sends only idles. The 10G and 25G path came first.
 * The layout (``make pnr``), the equivalence check of routed netlists and the gate-level
   simulation have not been run, because they belong to a release and the clock is not met yet.
 
 Missed targets and failing checks
 ---------------------------------
 
-* Timing: ``make synth`` on this revision misses the 2,500 ps clock at the slow corner by 114 ps
-  (ideal clock), in the RX copy's write queue (``align_valid`` to ``wq``), while synthesis's own
-  layout estimate meets it with 2 ps to spare. The best figure, on the revision before, was a pass
-  with 23 ps to spare. The parser and the RX copy have each had two passes on their paths, every
-  unit meets the clock between its own registers, and the whole-design figure moves by over 100 ps
-  between runs after small unrelated changes, so the margin is thin and layout must decide. Layout
-  has not been run.
-* Mutants (``make mutants``): of the 30 rows, 26 are killed and two are waived with their reasons.
-  Row 4 (a lane block marked valid right after reset) and row 18 (a narrower cast of a constant
-  that still fits) survive. Both look equivalent at the ports, but neither has a finished
-  equivalence proof and neither has a test that catches it.
-* The test plan's cover points are not written yet, so ``make coverage`` reports line and branch
-  coverage only.
+* Timing: ``make synth`` on the shipped design misses the 2,500 ps clock at the slow corner by
+  70.1 ps (ideal clock) on 43 endpoints, 41 of them in the feed walk (``u_frame_parser.u_walk``,
+  from ``end_q`` to ``hot_q`` and ``rel_q``) and two of 2 ps in the decoder. The layout estimate
+  meets it by 0.8 ps. The walk and the 40G output stage each had two timing passes. The walk's
+  paths met the clock by 110 ps in the run before the output stage was reworked, and that rework
+  took the output stage from -196 ps to +111 ps or more, so the whole-design figure moves by well
+  over 100 ps between runs and layout must decide. Every unit meets the clock between its own
+  registers in ``make synth-units``. Layout has not been run.
+
+* ``test-top-latency-40g`` fails and is listed as an expected failure. It uses a 60-byte template
+  with the 40G reset margin of 128 bytes, so every one of its orders is deferred at its fire and
+  starts once its trigger frame has passed. A few of those orders meet a TX marker round and start
+  17 cycles after the completing block (seed 7: one of 240). The 16-cycle target applies to orders
+  that the start rule lets start at once, and ``test-top-latency-fast-40g`` measures those at 10 to
+  15 cycles. With other seeds that test reaches exactly 16, so the 40G margin to the target is
+  thin.
+* ``formal-deskew`` is a bounded check, 11 cycles from reset (12 for the read-out timing), at a
+  FIFO depth of 2 with a marker every 4 blocks. The unbounded engine gave no answer in 20 minutes,
+  and a read-out that passes a marker round mid-stream first appears at step 14, so that case is
+  checked only in simulation (``formal-deskew-sim`` and the deskew unit tests).
+* Two of the 52 cover points are reached by no top-level test and are excluded with that reason:
+  ``beat_close_sof_12`` (a start of type 0x33 that closes a frame, the new frame at beat byte 12)
+  and ``beat_sof_eof`` (a frame of at most 15 bytes in one beat). The decoder, parser and RX check
+  unit tests reach both.
+* Synthesis warns that six array reads (in the marker lock, the deskew's RAM wrapper and the
+  output stage) can index past their arrays. Each index is bounded by its logic, but no proof says
+  so, and a release must settle them before the equivalence check of the netlist.
 
 Weaknesses
 ----------
 
-* With two lanes or two slots (40GBASE-R), two events of one kind in the same cycle count once
-  (two lanes timing out together, two invalid blocks in one beat).
-* The beat format cannot mark a failed old frame and a new frame in the same beat, which 40GBASE-R
-  can produce when a start in slot 0 closes a frame and data follows in slot 1. The format must
-  change before 40GBASE-R.
+* The decoder gives a beat the stamp of slot 1 when slot 1 is valid, so in 40GBASE-R the latency
+  registers can read low when a trigger completes in slot 0 of a two-block beat. The testbench
+  measures the target from the ports and is not affected.
+* With the 40G reset margin every order from a template under 120 bytes is deferred at its fire.
+  The framer keeps the fired order's first lines for one cycle and starts it like a fast-path
+  order when its frame passes in that cycle, which keeps most deferred orders within the target.
+* The deskew's spare entries absorb a rate difference between lanes only for a while (about 80,000
+  blocks per lane at 200 ppm), because the lanes of one link carry one rate. The lane models keep
+  their ppm offsets within two blocks of each other, so long-term drift is not exercised.
+* The 40G TX receiver in the testbench reports markers that are not in the same round as a
+  failure instead of deskewing them, and the 40G lane models deal blocks ahead of the lanes, so
+  mid-frame faults are placed by how much of the frame is queued rather than by cycle.
+* The reference model accepts a 40G frame closed by clearing ``ENABLE`` or by a loss of signal
+  with up to 16 bytes more or fewer than it predicts, because the specification leaves the last
+  beat in flight free (interface document, Enable and mode).
 * The reference model checks some counters as ranges where the specification leaves the order of
   events free (for example ``KILL`` against ``CANCEL`` for an order on a failed frame), and it does
   not predict exact start cycles. The testbench checks start timing against the start rule and
@@ -45,3 +67,11 @@ Weaknesses
 * A fire that arrives while the previous frame's idle gap is still in the TX stream misses the fast
   path and starts from the queue, with its start block at least four cycles later. The latency
   target still holds.
+* In 10GBASE-R and 25GBASE-R the framer's promise never to starve a started frame holds for a taker
+  of one block per cycle, which the output stage is in those modes.
+* Several steps of the feed walk rest on frame-layout facts that are asserted and checked in
+  simulation but not proved (for example that the first walk beat holds the UDP length's low
+  byte).
+* The deskew unit testbench drives the lane input registers directly, without the block lock
+  units, uses the reset marker bytes only, and checks ``ALIGN_LOSS`` only as at least one in the
+  phases with too much skew or a duplicate lane.

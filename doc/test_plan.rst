@@ -1,11 +1,14 @@
 Test plan
 =========
 
-The block is verified at three levels. The trigger table and the parser with the feed framer have
-testbenches of their own, because their corner cases are hard to reach from the ports. Everything
+The block is verified at three levels. The units whose corner cases are hard to reach from the
+ports have testbenches of their own, each with its own model: the lane lock, the decoder, the
+deskew with the marker lock, the parser with the feed framer, the FCS check with the verdict and
+the RX copy, the trigger table, and the commit point with the output stage. Everything
 else is tested at the top level, where a lane model drives the receive lanes, a gearbox model
 requests transmit blocks, and the C reference model predicts every frame, kill and counter. The
-safety core (order queue and commit point) is also proved formally. Every test is a make target
+safety core (order queue and commit point) is also proved formally, and the deskew's no-loss
+invariant is checked formally at a small size. Every test is a make target
 with a fixed seed, and ``make test`` runs them all.
 
 Requirement targets
