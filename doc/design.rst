@@ -109,7 +109,7 @@ structs are:
    * - ``af_beat_t``
      - decode to parser, FCS check, RX copy
      - 16 data bytes, per-byte ``keep`` of frame bytes, ``sof`` with the index of the first frame
-       byte, ``eof``, ``err`` and the stamp.
+       byte, ``close`` for a frame ended by a start ahead of it, ``eof``, ``err`` and the stamp.
    * - ``af_pbeat_t``
      - parser to FCS check and RX copy
      - The beat with the frame ID of the frame it carries.
