@@ -1694,6 +1694,19 @@ module tb_parser_feed;
       sent += size;
       gap();
     end
+
+    // frames that open and end in one beat, whatever the random draws gave
+    if (BEAT_WIDTH == 16) begin
+      tb_frame tiny[$];
+      tb_frame f;
+      for (int i = 0; i < 8; i++) begin
+        f = tiny_frame(8 + i, 0);
+        f.first_slot0 = 1'b1;
+        tiny.push_back(f);
+      end
+      send_stream(tiny);
+    end
+
     idle_cycles(20);
     if (BEAT_WIDTH == 16) begin
       check_seen("close beat", close_beats);
