@@ -4,6 +4,5 @@ MUTANT_UNITS := $(sort $(shell awk -F'\t' 'NR > 1 {print $$2}' dv/mutants/mutant
 
 .PHONY: $(addprefix mutants-,$(MUTANT_UNITS))
 
-
 $(addprefix mutants-,$(MUTANT_UNITS)): mutants-%:
 	BUILD=$(BUILD) bash dv/mutants/run.sh $*
