@@ -33,10 +33,6 @@ Missed targets and failing checks
   FIFO depth of 2 with a marker every 4 blocks. The unbounded engine gave no answer in 20 minutes,
   and a read-out that passes a marker round mid-stream first appears at step 14, so that case is
   checked only in simulation (``formal-deskew-sim`` and the deskew unit tests).
-* Two of the 52 cover points are reached by no top-level test and are excluded with that reason:
-  ``beat_close_sof_12`` (a start of type 0x33 that closes a frame, the new frame at beat byte 12)
-  and ``beat_sof_eof`` (a frame of at most 15 bytes in one beat). The decoder, parser and RX check
-  unit tests reach both.
 * Synthesis warns that six array reads (in the marker lock, the deskew's RAM wrapper and the
   output stage) can index past their arrays. Each index is bounded by its logic, but no proof says
   so, and a release must settle them before the equivalence check of the netlist.

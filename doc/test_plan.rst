@@ -88,11 +88,13 @@ and at the reset interval in ``test-top-smoke-amreset-40g``.
        one read-out pair), each counted
      - ``test-top-corner-40g``
    * - Every frame boundary pair in one beat
-     - ``test-top-corner-40g``, ``test-top-b2b-40g``
+     - ``test-top-boundary-40g``, ``test-top-corner-40g``, ``test-top-b2b-40g``
    * - Mode changes 10GBASE-R to 40GBASE-R and back
      - ``test-top-modes-40g``
 
-A proof of the deskew at small sizes is still planned.
+The deskew's no-loss invariant is checked formally at a small size (``formal-deskew``, bounded at
+11 cycles), and the deskew has its own testbench (``test-deskew-directed`` and
+``-random-1`` to ``-3``).
 
 Cover points
 ------------
@@ -119,13 +121,13 @@ round the TX output stage builds. The table gives the tests that reach each poin
      - Reached by
    * - ``beat_close_sof_8``
      - A start in slot 0 closes the open frame, and the new frame's first byte is at byte 8.
-     - ``test-top-noise-40g``, ``-noise-stress-40g``
+     - ``test-top-boundary-40g``, ``-noise-40g``, ``-noise-stress-40g``
    * - ``beat_close_sof_12``
      - The same with a start of type 0x33 or 0x66, so the new frame opens at byte 12.
-     - Excluded, not reached by the current tests.
+     - ``test-top-boundary-40g``
    * - ``beat_sof_eof``
      - A frame of at most 15 bytes opens and ends in one beat.
-     - Excluded, not reached by the current tests.
+     - ``test-top-boundary-40g``
    * - ``beat_term_start``
      - A terminate in slot 0 ends a frame and a start follows in slot 1.
      - ``test-top-b2b-40g``, ``-corner-40g``, ``-random-40g``
