@@ -75,7 +75,7 @@ Each figure comes from the make target named beside it.
 | `doc/interface.rst` | Ports, reset, register map, host and hardware interactions |
 | `doc/design.rst` | Units, pipeline, frame checks, feed format, trigger and commit rules |
 | `doc/design_review.rst` | Review findings with their fixes and covering tests |
-| `doc/test_plan.rst` | The tests of each target and the cases planned for 40GBASE-R |
+| `doc/test_plan.rst` | The tests of each target, the 40GBASE-R cases and the cover points |
 | `doc/known_issues.rst` | Features not built, missed targets and known weaknesses |
 | `sw/af_t2t_regs.h` | Register header for software, used by the testbench and the model |
 | `tools/README.rst` | The tools that run each step and their versions |
@@ -88,7 +88,7 @@ make ci
 
 runs what CI runs: `make lint` (Verilator and slang), `make elab` (synthesis reads the whole
 design and refuses latches, combinational loops, undriven and multiply driven nets), `make test`
-(every self-checking unit and top-level test), `make coverage` (the same tests under Verilator),
+(every self-checking unit and top-level test), `make coverage` (the same tests under Verilator, with the cover points),
 `make formal` (the kill and deskew invariants) and `make mutants` (one-line faults, each against
-the one test that catches it). `make synth`
-synthesizes the whole design and is not part of CI. The tool commands are in `tools/`.
+the one test that catches it). `make synth` and `make synth-units` synthesize the whole design and
+each unit, and are not part of CI. The tool commands are in `tools/`.
