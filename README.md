@@ -89,7 +89,7 @@ make ci
 runs what CI runs: `make lint` (Verilator and slang), `make elab` (synthesis reads the whole
 design and refuses latches, combinational loops, undriven and multiply driven nets), `make test`
 (every self-checking unit and top-level test), `make coverage` (the same tests under Verilator,
-with the cover points), `make formal` (the kill and deskew invariants) and `make mutants` (one-
-line faults, each against the one test that catches it). `make synth` and `make synth-units`
+with the cover points), `make formal` (the kill and deskew invariants) and `make mutants`
+(one-line faults, each against the one test that catches it). `make synth` and `make synth-units`
 synthesize the whole design and each unit, and are not part of CI. The tool commands are in
 `tools/`.
