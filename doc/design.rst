@@ -109,7 +109,8 @@ structs are:
    * - ``af_beat_t``
      - decode to parser, FCS check, RX copy
      - 16 data bytes, per-byte ``keep`` of frame bytes, ``sof`` with the index of the first frame
-       byte, ``close`` for a frame ended by a start ahead of it, ``eof``, ``err`` and the stamp.
+       byte, ``close`` for a frame ended by a start ahead of it, ``eof``, ``err``, and a stamp per
+       slot (an empty slot carries the other slot's stamp).
    * - ``af_pbeat_t``
      - parser to FCS check and RX copy
      - The beat with the frame ID of the frame it carries.
@@ -128,11 +129,12 @@ structs are:
    * - ``af_walk_t``
      - parser to feed framer
      - Beat with message positions and the matched message template of each, one stage ahead of
-       extraction.
+       extraction, with the two slot stamps of its beat.
    * - ``af_lookup_t``
      - feed framer to table
-     - Set, instrument, price, quantity, frame ID, stamp. Combinational in the extract stage so
-       the set reaches the SRAM pins in that cycle.
+     - Set, instrument, price, quantity, frame ID, and the stamp of the slot that holds the last
+       field byte. Combinational in the extract stage so the set reaches the SRAM pins in that
+       cycle.
    * - ``af_fire_t``
      - table to queue, framer, output stage
      - The fire register.

@@ -243,6 +243,7 @@ module af_feed_framer
   // lookup
   logic fire_lookup;
   logic [31:0] instr_word;
+  logic [IDX_W-1:0] last_index;
 
   always_comb begin
     fire_lookup = pend_q && !walk.sof && hdr_ok && byte_here(last_pos_q, walk.offset, walk.keep);
@@ -255,7 +256,8 @@ module af_feed_framer
     lookup.instr = instr_word;
     lookup.price = signed'(64'(price));
     lookup.qty = 32'(qty);
-    lookup.stamp = walk.stamp;
+    last_index = IDX_W'(last_pos_q - walk.offset);
+    lookup.stamp = walk.stamp[last_index[IDX_W-1]];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -118,7 +118,7 @@ package af_pkg;
 
   // Decoded beat: two block slots, byte 0 first on the wire. close ends the frame that was open
   // before the beat with an error ahead of the frame that sof opens; eof and err then belong to
-  // the new frame.
+  // the new frame. Each slot carries the stamp of its own block, and an empty slot the other's.
   typedef struct packed {
     logic valid;
     logic [BEAT_BYTES-1:0][7:0] data;
@@ -128,7 +128,7 @@ package af_pkg;
     logic [3:0] sof_idx;
     logic eof;
     logic err;
-    logic [STAMP_W-1:0] stamp;
+    logic [SLOTS-1:0][STAMP_W-1:0] stamp;
   } af_beat_t;
 
   // beat tagged by the parser with the frame ID of its frame and of the frame that close ends
@@ -199,7 +199,7 @@ package af_pkg;
     logic [BEAT_BYTES/8-1:0][NUM_MSG_TMPL-1:0] msg_pick;
     logic msg_short;
     logic msg_trunc;
-    logic [STAMP_W-1:0] stamp;
+    logic [SLOTS-1:0][STAMP_W-1:0] stamp;
   } af_walk_t;
 
   // feed framer to trigger table, combinational in the extract stage

@@ -72,7 +72,7 @@ module af_rx_decode
   beat_t beat_next;
   beat_t beat_marks;
   logic [BEAT_SLOT_BYTES-1:0][7:0] beat_data;
-  logic [STAMP_W-1:0] beat_stamp;
+  logic [SLOTS-1:0][STAMP_W-1:0] beat_stamp;
   logic sequence_error;
 
   // descrambler
@@ -235,7 +235,8 @@ module af_rx_decode
     beat_next = '0;
     beat_next.valid = |slot_active;
     beat_next.data = slot_data;
-    beat_next.stamp = slot_active[1] ? in_blk[1].stamp : in_blk[0].stamp;
+    beat_next.stamp[0] = slot_active[0] ? in_blk[0].stamp : in_blk[1].stamp;
+    beat_next.stamp[1] = slot_active[1] ? in_blk[1].stamp : in_blk[0].stamp;
 
     // link loss or disable closes the open frame and drops a pending start
     if (!receive) begin

@@ -500,7 +500,9 @@ module tb_parser_feed;
       int raw;
       b = '0;
       b.valid = 1'b1;
-      b.stamp = 16'(cycle + 1);
+      // the slots get different stamps, so a lookup that takes the wrong slot's is seen
+      b.stamp[0] = 16'(cycle + 1) ^ 16'h8000;
+      b.stamp[1] = 16'(cycle + 1);
       first_slot = (blk == 0 && f.sof_idx >= 8) ? 1 : 0;
       for (int slot = first_slot; slot < first_slot + beat_blocks[beats]; slot++) begin
         int first_lane;
@@ -508,7 +510,7 @@ module tb_parser_feed;
         for (int i = 0; i < blocks_count[blk]; i++) begin
           b.data[8*slot+first_lane+i] = f.bytes[blocks_first[blk]+i];
           b.keep[8*slot+first_lane+i] = 1'b1;
-          f.stamp_of.push_back(int'(b.stamp));
+          f.stamp_of.push_back(int'(b.stamp[slot]));
         end
         if (blk == 0) begin
           b.sof = 1'b1;
@@ -801,7 +803,8 @@ module tb_parser_feed;
       live_exp_t e;
       tb = beats[i];
       @(posedge clk);
-      tb.beat.stamp = 16'(cycle);
+      tb.beat.stamp[0] = 16'(cycle) ^ 16'h8000;
+      tb.beat.stamp[1] = 16'(cycle);
       beat <= tb.beat;
       e.check = 1'b0;
       if (tb.act_frame >= 0 && !batch[tb.act_frame].live_closed) begin
@@ -809,7 +812,7 @@ module tb_parser_feed;
         int kept_before;
         f = batch[tb.act_frame];
         for (int k = 0; k < BEAT_BYTES; k++) begin
-          if (tb.beat.keep[k]) f.stamp_of.push_back(int'(tb.beat.stamp));
+          if (tb.beat.keep[k]) f.stamp_of.push_back(int'(tb.beat.stamp[k/8]));
         end
         kept_before = f.live_kept;
         f.live_kept += $countones(tb.beat.keep);
@@ -829,7 +832,7 @@ module tb_parser_feed;
         tb_frame f;
         f = batch[tb.act_frame];
         for (int k = 0; k < BEAT_BYTES; k++) begin
-          if (tb.beat.keep[k]) f.stamp_of.push_back(int'(tb.beat.stamp));
+          if (tb.beat.keep[k]) f.stamp_of.push_back(int'(tb.beat.stamp[k/8]));
         end
       end
       live_now <= e;

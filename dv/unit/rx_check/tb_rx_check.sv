@@ -362,13 +362,13 @@ module tb_rx_check;
     count_events();
     if ((index >= 0) && (index < stream.beats.size())) begin
       beat = stream.beats[index];
-      beat.stamp = STAMP_W'(now - stream.pair_lag[index]);
+      beat.stamp = {SLOTS{STAMP_W'(now - stream.pair_lag[index])}};
     end else begin
       beat = '0;
     end
     if ((index >= 1) && (index - 1 < stream.beats.size())) begin
       pbeat = stream.pbeats[index-1];
-      pbeat.beat.stamp = STAMP_W'(now - 1 - stream.pair_lag[index-1]);
+      pbeat.beat.stamp = {SLOTS{STAMP_W'(now - 1 - stream.pair_lag[index-1])}};
       parse_evt = stream.pevts[index-1];
     end else begin
       pbeat = '0;

@@ -140,7 +140,7 @@ package rxd_model_pkg;
     bit eof;
     bit err;
     bit stamp_known;
-    bit [15:0] stamp;
+    bit [1:0][15:0] stamp;
     int sync_hdr;
     int block_type;
     int sequence_errors;
@@ -224,7 +224,8 @@ package rxd_model_pkg;
         if (!link_up) continue;
         e.valid = 1'b1;
         e.stamp_known = 1'b1;
-        e.stamp = stamp[s];
+        e.stamp[s] = stamp[s];
+        e.stamp[1-s] = valid[1-s] ? stamp[1-s] : stamp[s];
         if (seed_first && !primed) begin
           primed = 1'b1;
           last_kind[s] = KIND_CONTROL;
