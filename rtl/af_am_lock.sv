@@ -32,7 +32,6 @@ module af_am_lock
   localparam int unsigned HEADER_BIP_BIT1 = 4;
 
   typedef logic [PAYLOAD_BYTES-1:0][7:0] payload_bytes_t;
-  typedef logic [2:0][7:0] marker_bytes_t;
 
   logic locked;
   logic [PCS_W-1:0] pcs_lane;
@@ -72,18 +71,15 @@ module af_am_lock
   // marker match per PCS lane
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      marker_bytes_t marker_bytes;
       logic bytes_ok;
-      int unsigned marker_index;
+      logic [7:0] expected;
 
-      marker_bytes = marker_bytes_t'(am.marker[lane]);
       bytes_ok = (lane_blk.block[1:0] == SYNC_CTRL);
-      marker_index = 0;
       for (int unsigned byte_index = 0; byte_index < HALF_BYTES; byte_index++) begin
+        expected = marker_byte(am.marker[lane], 2'(byte_index), bip_pos);
         if (byte_index != 32'(bip_pos)) begin
-          bytes_ok = bytes_ok && (payload[byte_index] == marker_bytes[marker_index])
-              && (payload[byte_index+HALF_BYTES] == ~marker_bytes[marker_index]);
-          marker_index++;
+          bytes_ok = bytes_ok && (payload[byte_index] == expected)
+              && (payload[byte_index+HALF_BYTES] == ~expected);
         end
       end
       match[lane] = bytes_ok;

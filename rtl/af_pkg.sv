@@ -420,6 +420,20 @@ package af_pkg;
     logic marker;
   } af_am_state_t;
 
+  // Marker byte carried at payload byte index (0 to 3) of a 40GBASE-R marker whose BIP sits at
+  // bip_pos. The three marker bytes fill the other positions in order, and the value at bip_pos
+  // itself is not used.
+  function automatic logic [7:0] marker_byte(input logic [23:0] marker, input logic [1:0] index,
+                                             input logic [1:0] bip_pos);
+    logic [1:0] position;
+    position = (index > bip_pos) ? index - 2'd1 : index;
+    case (position)
+      2'd0: return marker[7:0];
+      2'd1: return marker[15:8];
+      default: return marker[23:16];
+    endcase
+  endfunction
+
   // IEEE 802.3 CRC-32, reflected, one byte
   function automatic logic [31:0] crc32_byte(input logic [31:0] crc, input logic [7:0] data);
     logic [31:0] c;

@@ -28,15 +28,35 @@ module af_ram_1r1w #(
   if (USE_FLOPS) begin : g_flops
     logic [WIDTH-1:0] mem[WORDS];
 
-    always_ff @(posedge clk) begin
-      if (we) begin
-        mem[waddr] <= wdata;
+    // A depth that is not a power of two is written and read word by word, so an address past the
+    // end touches nothing and the netlist reads the same as the RTL.
+    if (WORDS == (1 << ADDR_W)) begin : g_full
+      always_ff @(posedge clk) begin
+        if (we) begin
+          mem[waddr] <= wdata;
+        end
       end
-    end
 
-    always_ff @(posedge clk) begin
-      if (re) begin
-        rdata <= mem[raddr];
+      always_ff @(posedge clk) begin
+        if (re) begin
+          rdata <= mem[raddr];
+        end
+      end
+    end else begin : g_partial
+      always_ff @(posedge clk) begin
+        for (int unsigned word = 0; word < WORDS; word++) begin
+          if (we && (waddr == ADDR_W'(word))) begin
+            mem[word] <= wdata;
+          end
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        for (int unsigned word = 0; word < WORDS; word++) begin
+          if (re && (raddr == ADDR_W'(word))) begin
+            rdata <= mem[word];
+          end
+        end
       end
     end
 

@@ -77,17 +77,14 @@ module af_tx_lanes
   function automatic logic [BLOCK_W-1:0] marker_block(
       input logic [23:0] marker, input logic [BIP_W-1:0] bip, input logic [1:0] pos);
     logic [7:0][7:0] payload;
-    int unsigned next;
-    next = 0;
     payload = '0;
     for (int unsigned index = 0; index < 4; index++) begin
       if (index == 32'(pos)) begin
         payload[index]   = bip;
         payload[index+4] = ~bip;
       end else begin
-        payload[index]   = marker[8*next+:8];
-        payload[index+4] = ~marker[8*next+:8];
-        next++;
+        payload[index]   = marker_byte(marker, 2'(index), pos);
+        payload[index+4] = ~marker_byte(marker, 2'(index), pos);
       end
     end
     return {payload, SYNC_CTRL};
