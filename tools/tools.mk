@@ -24,6 +24,10 @@ sim_plusarg = +$(1)
 # $(call elab_run,TOP,FILELIST): refuses latches, loops, undriven and multiply driven nets
 elab_run = $(SYN) lint --top $(1) --rules chip --no-latches -f $(2)
 
+# $(call index_warning_check,LOG): fails on an array read that synthesis finds can pass the end
+# of its array, and prints it, because the netlist may then differ from the RTL
+index_warning_check = ! grep -F '[SV-276]' $(1)
+
 # every team tool the flow calls must be on PATH
 TEAM_TOOLS := $(SIM) $(SYN)
 tools_check = for tool in $(TEAM_TOOLS); do command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; done
