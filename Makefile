@@ -34,6 +34,8 @@ elab:
 	mkdir -p $(BUILD)/elab
 	$(call elab_run,$(TOP),$(TOP_F)) > $(BUILD)/elab/elab.log 2>&1 || (cat $(BUILD)/elab/elab.log; exit 1)
 	cat $(BUILD)/elab/elab.log
+	@$(call index_warning_check,$(BUILD)/elab/elab.log) \
+		|| { echo "elab: an array read can pass the end of its array"; exit 1; }
 
 test:
 	JOBS=$(JOBS) BUILD=$(BUILD) bash dv/run_tests.sh

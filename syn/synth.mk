@@ -33,7 +33,9 @@ SYNTH_UNIT_SOURCES := $(SYNTH_PACKAGES) $(SYNTH_MODULE_FILES)
 # $(call synth_finish,OUTDIR,TOP): a run counts only with a netlist and a worst slack
 synth_finish = test -s $(1)/$(2).v && test -s $(1)/timing.rpt \
 	&& grep -Eq '^worst_slack_ps -?[0-9]' $(1)/result.txt \
-	|| { echo "synthesis of $(1) gave no netlist or no worst slack"; exit 1; }
+	|| { echo "synthesis of $(1) gave no netlist or no worst slack"; exit 1; }; \
+	$(call index_warning_check,$(1)/synth.log) \
+	|| { echo "synthesis of $(1): an array read can pass the end of its array"; exit 1; }
 
 synth_platform_check = test -d "$(ASAP7_PLATFORM)/lib/NLDM" \
 	|| { echo "ASAP7 platform not found: set FLOW_HOME or ASAP7_PLATFORM"; exit 1; }
