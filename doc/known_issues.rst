@@ -33,10 +33,6 @@ Missed targets and failing checks
   FIFO depth of 2 with a marker every 4 blocks. The unbounded engine gave no answer in 20 minutes,
   and a read-out that passes a marker round mid-stream first appears at step 14, so that case is
   checked only in simulation (``formal-deskew-sim`` and the deskew unit tests).
-* Synthesis warns that six array reads (in the marker lock, the deskew's RAM wrapper and the
-  output stage) can index past their arrays. Each index is bounded by its logic, but no proof says
-  so, and a release must settle them before the equivalence check of the netlist.
-
 Weaknesses
 ----------
 
