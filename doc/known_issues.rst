@@ -33,6 +33,7 @@ Missed targets and failing checks
   FIFO depth of 2 with a marker every 4 blocks. The unbounded engine gave no answer in 20 minutes,
   and a read-out that passes a marker round mid-stream first appears at step 14, so that case is
   checked only in simulation (``formal-deskew-sim`` and the deskew unit tests).
+
 Weaknesses
 ----------
 
