@@ -75,8 +75,8 @@ module af_tx_crc
   localparam crc_masks_t MASKS_2 = crc_masks(2);
   localparam crc_masks_t MASKS_3 = crc_masks(3);
 
-  // Input register. Only the valid is qualified, because the rest is read behind in_valid_q, and
-  // that keeps the late valid off the 136 loads.
+  // Input register. It loads in every cycle without an enable, because the rest is read only
+  // behind in_valid_q, and that keeps the late valid off the data flops.
   logic in_valid_q;
   logic in_first_q;
   logic in_last_q;
