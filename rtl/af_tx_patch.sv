@@ -10,24 +10,24 @@ module af_tx_patch
 #(
     parameter type tmpl_desc_t = af_pkg::af_tmpl_desc_t,
     localparam int unsigned LINE_BYTES = BEAT_BYTES,
-    localparam int unsigned LINE_W = $clog2(TMPL_LINES),
+    localparam int unsigned LINE_INDEX_W = $clog2(TMPL_LINES),
     localparam int unsigned BYTE_W = $clog2(LINE_BYTES),
-    localparam int unsigned POS_W = LINE_W + BYTE_W,
+    localparam int unsigned POS_W = LINE_INDEX_W + BYTE_W,
     localparam int unsigned SUM_W = 16
 ) (
-    input  logic       [    LINE_W-1:0]      line_index,
-    input  logic       [LINE_BYTES-1:0][7:0] line_in,
-    input  tmpl_desc_t                       desc,
-    input  logic       [          63:0]      price,
-    input  logic       [          31:0]      qty,
-    input  logic       [          31:0]      instr,
-    input  logic       [          31:0]      seq,
-    input  logic       [          15:0]      ip_id,
-    input  logic       [     SUM_W-1:0]      udp_sum,
-    input  logic       [     SUM_W-1:0]      ip_csum_old,
-    input  logic       [     SUM_W-1:0]      udp_csum_old,
-    output logic       [LINE_BYTES-1:0][7:0] line_out,
-    output logic                             udp_csum_here
+    input  logic       [LINE_INDEX_W-1:0]      line_index,
+    input  logic       [  LINE_BYTES-1:0][7:0] line_in,
+    input  tmpl_desc_t                         desc,
+    input  logic       [            63:0]      price,
+    input  logic       [            31:0]      qty,
+    input  logic       [            31:0]      instr,
+    input  logic       [            31:0]      seq,
+    input  logic       [            15:0]      ip_id,
+    input  logic       [       SUM_W-1:0]      udp_sum,
+    input  logic       [       SUM_W-1:0]      ip_csum_old,
+    input  logic       [       SUM_W-1:0]      udp_csum_old,
+    output logic       [  LINE_BYTES-1:0][7:0] line_out,
+    output logic                               udp_csum_here
 );
 
   localparam int unsigned PRICE_BYTES = 8;
@@ -81,7 +81,8 @@ module af_tx_patch
   assign ip_csum_new = csum_update(ip_csum_old, ip_id);
   assign udp_csum_sum = csum_update(udp_csum_old, udp_sum);
 
-  // A template UDP checksum of zero means none and stays zero; a computed zero goes out as 0xFFFF.
+  // A template UDP checksum of zero means none, so it stays zero. A computed zero is sent as
+  // 0xFFFF, its other form in ones' complement.
   always_comb begin
     if (udp_csum_old == '0) begin
       udp_csum_new = '0;
