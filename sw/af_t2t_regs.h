@@ -35,7 +35,9 @@
 
 /* STATUS */
 #define AF_STATUS_BLOCK_LOCK_SHIFT 0
+#define AF_STATUS_BLOCK_LOCK_MASK  (0xFu << 0)
 #define AF_STATUS_AM_LOCK_SHIFT    4
+#define AF_STATUS_AM_LOCK_MASK     (0xFu << 4)
 #define AF_STATUS_ALIGNED       (1u << 8)
 #define AF_STATUS_LINK_UP       (1u << 9)
 #define AF_STATUS_TT_BUSY       (1u << 16)
@@ -62,6 +64,10 @@
 #define AF_MAX_FRAME_MIN        64u
 #define AF_AM_INTERVAL_RESET    16383u
 #define AF_AM_BIP_POS_RESET     3u
+#define AF_AM_MARKER0_RESET     0x477690u
+#define AF_AM_MARKER1_RESET     0xE6C4F0u
+#define AF_AM_MARKER2_RESET     0x9B65C5u
+#define AF_AM_MARKER3_RESET     0x3D79A2u
 
 /* message templates, m = 0..7 */
 #define AF_NUM_MSG_TMPL         8
@@ -108,7 +114,9 @@
 #define AF_TR_DATA(w)           (0x0E00u + 4u * (w))
 #define AF_TR_CMD               0x0E10u
 #define AF_TR_CMD_LINE_SHIFT    0
+#define AF_TR_CMD_LINE_MASK     (0xFu << 0)
 #define AF_TR_CMD_TMPL_SHIFT    4
+#define AF_TR_CMD_TMPL_MASK     (0xFu << 4)
 #define AF_TR_CMD_WRITE         (1u << 8)
 #define AF_TMPL_BYTES           256
 #define AF_TMPL_LINE_BYTES      16
@@ -120,11 +128,15 @@
 #define AF_TT_RARM              0x1030u
 #define AF_TT_DATA3_QTY_MASK    0x00FFFFFFu
 #define AF_TT_DATA3_TMPL_SHIFT  24
+#define AF_TT_DATA3_TMPL_MASK   (0xFu << 24)
 #define AF_TT_DATA3_SENSE       (1u << 28)
 #define AF_TT_DATA3_VALID       (1u << 31)
 #define AF_TT_CMD_SET_SHIFT     0
+#define AF_TT_CMD_SET_MASK      (0x3FFu << 0)
 #define AF_TT_CMD_WAY_SHIFT     12
+#define AF_TT_CMD_WAY_MASK      (3u << 12)
 #define AF_TT_CMD_OP_SHIFT      16
+#define AF_TT_CMD_OP_MASK       (7u << 16)
 #define AF_TT_OP_WRITE_ARM      1u
 #define AF_TT_OP_WRITE_KEEP     2u
 #define AF_TT_OP_WRITE_DISARM   3u
