@@ -152,6 +152,7 @@ module af_host_tx
   logic [PTR_W-1:0] free_lines;
   logic room;
   logic [PTR_W-1:0] frame_lines;
+  logic [PTR_W-1:0] frame_span;
   logic commit;
 
   assign used_lines = wr_ptr - rd_ptr;
@@ -165,6 +166,7 @@ module af_host_tx
 
   assign commit = accept && beat_q.last && !discard_now && !abort_now && !over_now;
   assign frame_lines = PTR_W'((bytes_next + LEN_W'(LINE_BYTES - 1)) >> LINE_SHIFT);
+  assign frame_span = (frame_lines < PTR_W'(MIN_FRAME_LINES)) ? PTR_W'(MIN_FRAME_LINES) : frame_lines;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -185,10 +187,8 @@ module af_host_tx
       end
 
       if (commit) begin
-        wr_base <= wr_base + ((frame_lines < PTR_W'(MIN_FRAME_LINES)) ? PTR_W'(MIN_FRAME_LINES)
-                                                                      : frame_lines);
-        wr_ptr <= wr_base + ((frame_lines < PTR_W'(MIN_FRAME_LINES)) ? PTR_W'(MIN_FRAME_LINES)
-                                                                     : frame_lines);
+        wr_base <= wr_base + frame_span;
+        wr_ptr  <= wr_base + frame_span;
       end else if (beat_q.last) begin
         wr_ptr <= wr_base;
       end else if (store) begin
@@ -302,9 +302,14 @@ module af_host_tx
   assert property (@(posedge clk) disable iff (!rst_n) commit |-> !info_full)
   else $error("af_host_tx: length FIFO full at a commit");
 
-  a_info_count :
-  assert property (@(posedge clk) disable iff (!rst_n) info_count <= INFO_COUNT_W'(MAX_FRAMES))
-  else $error("af_host_tx: length FIFO count out of range");
+  a_frames_in_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    PTR_W'(info_count) * PTR_W'(MIN_FRAME_LINES) <= wr_base - rd_ptr)
+  else $error("af_host_tx: more frames waiting than the ring holds");
+
+  a_read_committed :
+  assert property (@(posedge clk) disable iff (!rst_n) line_read |-> (rd_ptr != wr_base))
+  else $error("af_host_tx: line read past the last whole frame");
 
   a_pop_valid :
   assert property (@(posedge clk) disable iff (!rst_n) frame_pop |-> frame_valid)
