@@ -23,23 +23,23 @@ module af_regs
     /* verilator lint_on SYNCASYNCNET */
 
     // register slave
-    input  logic [15:0] s_axil_awaddr,
-    input  logic        s_axil_awvalid,
-    output logic        s_axil_awready,
-    input  logic [31:0] s_axil_wdata,
-    input  logic [ 3:0] s_axil_wstrb,
-    input  logic        s_axil_wvalid,
-    output logic        s_axil_wready,
-    output logic [ 1:0] s_axil_bresp,
-    output logic        s_axil_bvalid,
-    input  logic        s_axil_bready,
-    input  logic [15:0] s_axil_araddr,
-    input  logic        s_axil_arvalid,
-    output logic        s_axil_arready,
-    output logic [31:0] s_axil_rdata,
-    output logic [ 1:0] s_axil_rresp,
-    output logic        s_axil_rvalid,
-    input  logic        s_axil_rready,
+    input  logic [ADDR_W-1:0] s_axil_awaddr,
+    input  logic              s_axil_awvalid,
+    output logic              s_axil_awready,
+    input  logic [DATA_W-1:0] s_axil_wdata,
+    input  logic [STRB_W-1:0] s_axil_wstrb,
+    input  logic              s_axil_wvalid,
+    output logic              s_axil_wready,
+    output logic [       1:0] s_axil_bresp,
+    output logic              s_axil_bvalid,
+    input  logic              s_axil_bready,
+    input  logic [ADDR_W-1:0] s_axil_araddr,
+    input  logic              s_axil_arvalid,
+    output logic              s_axil_arready,
+    output logic [DATA_W-1:0] s_axil_rdata,
+    output logic [       1:0] s_axil_rresp,
+    output logic              s_axil_rvalid,
+    input  logic              s_axil_rready,
 
     // configuration and counters
     output cfg_t                  cfg,
@@ -633,6 +633,18 @@ module af_regs
     @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(payload);
   endproperty
   // verilog_format: on
+
+  a_aw_held :
+  assert property (held_until_ready(s_axil_awvalid, s_axil_awready, s_axil_awaddr))
+  else $error("af_regs: write address dropped or changed before awready");
+
+  a_w_held :
+  assert property (held_until_ready(s_axil_wvalid, s_axil_wready, {s_axil_wdata, s_axil_wstrb}))
+  else $error("af_regs: write data dropped or changed before wready");
+
+  a_ar_held :
+  assert property (held_until_ready(s_axil_arvalid, s_axil_arready, s_axil_araddr))
+  else $error("af_regs: read address dropped or changed before arready");
 
   a_bvalid_held :
   assert property (held_until_ready(s_axil_bvalid, s_axil_bready, s_axil_bresp))
