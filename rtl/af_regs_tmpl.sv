@@ -51,6 +51,8 @@ module af_regs_tmpl
   localparam logic [TD_LEN_W-1:0] TD_LENGTH_MAX = 9'd256;
   localparam logic [DATA_W-1:0] TT_DATA3_MASK = 32'h9FFF_FFFF;
   localparam words_t TT_WORDS_MASK = words_t'({TT_DATA3_MASK, {(3 * DATA_W) {1'b1}}});
+  localparam int unsigned TT_BUSY_CYCLES = 256;
+  localparam int unsigned TR_BUSY_CYCLES = 64;
 
   logic [TMPL_W-1:0] td_index;
   logic td_busy;
@@ -310,6 +312,15 @@ module af_regs_tmpl
   a_tram_cmd_busy :
   assert property (@(posedge clk) disable iff (!rst_n) tram_cmd.valid |-> !tr_busy ##1 tr_busy)
   else $error("af_regs_tmpl: template RAM command while busy, or busy not set after it");
+
+  a_tt_busy_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) tt_cmd.valid |-> ##[1:TT_BUSY_CYCLES] !tt_busy)
+  else $error("af_regs_tmpl: TT_BUSY held longer than the register map allows");
+
+  a_tr_busy_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tram_cmd.valid |-> ##[1:TR_BUSY_CYCLES] !tr_busy)
+  else $error("af_regs_tmpl: TR_BUSY held longer than the register map allows");
 
   // held descriptor lengths stay legal
   for (genvar tmpl = 0; tmpl < NUM_TMPL; tmpl++) begin : g_length_check
