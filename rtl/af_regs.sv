@@ -203,7 +203,7 @@ module af_regs
   logic mt_enable_written;
   logic mt_type_refused;
 
-  // handshakes; ready stays low in reset although every register is held there anyway
+  // handshakes
   assign write_fire = s_axil_awvalid && s_axil_wvalid && !bvalid_q;
   // A read waits out the cycle in which a write lands, so that it cannot return the old value
   // once bvalid is up.
