@@ -38,10 +38,14 @@ module af_trigger_table
   localparam int unsigned SUM_W = LEN_W + 1;
   localparam int unsigned ENTRY_QTY_W = 24;
   localparam int unsigned QTY_W = 32;
+  localparam int unsigned INSTR_W = 32;
   localparam logic [SUM_W-1:0] PREAMBLE_BYTES = SUM_W'(8);
   localparam int unsigned PRICE_W = 64;
   localparam int unsigned PRICE_BYTES = PRICE_W / 8;
   localparam int unsigned PRICE_LEVELS = $clog2(PRICE_BYTES);
+
+  // The host sees TT_BUSY clear within 256 cycles of its command, one cycle after the response.
+  localparam int unsigned CMD_CYCLES_MAX = 255;
 
   // Signed price order as {greater, less}. Bytes compare at once and merge in a tree, so the
   // threshold from the SRAM passes three merge levels rather than a 64-bit carry chain.
@@ -116,8 +120,8 @@ module af_trigger_table
   logic s4_valid;
   logic [FID_W-1:0] s4_fid;
   logic [SET_W-1:0] s4_set;
-  logic [31:0] s4_instr;
-  logic signed [63:0] s4_price;
+  logic [INSTR_W-1:0] s4_instr;
+  logic signed [PRICE_W-1:0] s4_price;
   logic [QTY_W-1:0] s4_qty;
   logic [STAMP_W-1:0] s4_stamp;
   logic s4_set_init;
@@ -144,8 +148,8 @@ module af_trigger_table
   logic s5_candidate;
   logic [FID_W-1:0] s5_fid;
   logic [SET_W-1:0] s5_set;
-  logic [31:0] s5_instr;
-  logic signed [63:0] s5_price;
+  logic [INSTR_W-1:0] s5_instr;
+  logic signed [PRICE_W-1:0] s5_price;
   logic [STAMP_W-1:0] s5_stamp;
   logic [WAY_W-1:0] s5_way;
   logic [TMPL_W-1:0] s5_tmpl;
@@ -160,8 +164,8 @@ module af_trigger_table
   logic fire_valid;
   logic [FID_W-1:0] fire_fid;
   logic [TMPL_W-1:0] fire_tmpl;
-  logic [31:0] fire_instr;
-  logic signed [63:0] fire_price;
+  logic [INSTR_W-1:0] fire_instr;
+  logic signed [PRICE_W-1:0] fire_price;
   logic [QTY_W-1:0] fire_qty;
   logic [STAMP_W-1:0] fire_stamp;
   logic fire_start_ok;
@@ -583,8 +587,8 @@ module af_trigger_table
   assert property (@(posedge clk) disable iff (!rst_n) tt_rsp.done |=> !tt_rsp.done)
   else $error("af_trigger_table: response longer than one cycle");
 
-  a_rsp_when_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) tt_rsp.done |-> $past(cmd_state != CMD_IDLE))
-  else $error("af_trigger_table: response without a command");
+  a_cmd_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) tt_cmd.valid |-> ##[1:CMD_CYCLES_MAX] tt_rsp.done)
+  else $error("af_trigger_table: command not done in time");
 
 endmodule
