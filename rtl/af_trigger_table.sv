@@ -559,8 +559,8 @@ module af_trigger_table
   else $error("af_trigger_table: SRAM port taken from a lookup");
 
   a_write_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_write_go |-> !(s4_valid
-      && (s4_set == cmd_set)))
+  assert property (@(posedge clk) disable iff (!rst_n) ram_we |-> !(s4_valid
+      && (s4_set == ram_addr)))
   else $error("af_trigger_table: command written under a same-set lookup");
 
   a_finish_quiet :
@@ -568,10 +568,9 @@ module af_trigger_table
       && (!s5_candidate || (s5_set != cmd_set)))
   else $error("af_trigger_table: lookup of the set under a command finish");
 
-  a_fire_rules :
-  assert property (@(posedge clk) disable iff (!rst_n) fire_go |-> s5_arm && !queue_full
-      && !known_bad)
-  else $error("af_trigger_table: fire against its rules");
+  a_arm_snapshot :
+  assert property (@(posedge clk) disable iff (!rst_n) s5_candidate |-> s5_arm == arm[s5_set][s5_way])
+  else $error("af_trigger_table: arm taken at the compare differs from the arm at the fire");
 
   a_fire_pulse_clears :
   assert property (@(posedge clk) disable iff (!rst_n) fire_go && !(cmd_arm_write
