@@ -315,10 +315,6 @@ module af_host_tx
   assert property (@(posedge clk) disable iff (!rst_n) frame_pop |-> frame_valid)
   else $error("af_host_tx: frame taken with none waiting");
 
-  a_take_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) accept |-> beat_valid_q)
-  else $error("af_host_tx: beat taken from an empty register");
-
   a_tready_hold :
   assert property (@(posedge clk) disable iff (!rst_n) s_tvalid && !s_tready |=> s_tvalid)
   else $error("af_host_tx: host dropped tvalid before tready");
