@@ -43,10 +43,6 @@ module af_host_tx
   localparam int unsigned MAX_FRAMES = BUF_LINES / MIN_FRAME_LINES;
   localparam int unsigned LINE_SHIFT = $clog2(LINE_BYTES);
 
-  logic unused_cfg;
-
-  assign unused_cfg = ^cfg;
-
   // input beat register
   typedef struct packed {
     logic [LINE_BYTES-1:0] keep;

@@ -352,7 +352,6 @@ package af_pkg;
     logic [NUM_MSG_TMPL-1:0][7:0] msg_instr_off;
     logic [NUM_MSG_TMPL-1:0][7:0] msg_price_off;
     logic [NUM_MSG_TMPL-1:0][7:0] msg_qty_off;
-    logic [NUM_TMPL-1:0] tmpl_en;
     af_tmpl_desc_t [NUM_TMPL-1:0] desc;
   } af_dp_cfg_t;
 

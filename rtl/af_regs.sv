@@ -612,9 +612,6 @@ module af_regs
     cfg.msg_instr_off = mt_instr_off;
     cfg.msg_price_off = mt_price_off;
     cfg.msg_qty_off   = mt_qty_off;
-    for (int unsigned tmpl = 0; tmpl < NUM_TMPL; tmpl++) begin
-      cfg.tmpl_en[tmpl] = desc[tmpl].enable;
-    end
     cfg.desc = desc;
   end
 
