@@ -470,13 +470,20 @@ module af_deskew
     assert property (@(posedge clk) disable iff (!rst_n) (written - read) == CHECK_W'(held[lane]))
     else $error("af_deskew: lane %0d lost or repeated a block", lane);
 
+    // held is as wide as the RAM count, so the head is checked apart to catch a wrapped sum
     a_count_range :
-    assert property (@(posedge clk) disable iff (!rst_n) held[lane] <= FULL_COUNT)
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (ram_count[lane] <= FULL_COUNT) && (!head_valid[lane] || (ram_count[lane] < FULL_COUNT)))
     else $error("af_deskew: lane %0d count out of range", lane);
 
     a_pointers :
     assert property (@(posedge clk) disable iff (!rst_n) wr_ptr[lane] == wr_expected)
     else $error("af_deskew: lane %0d pointers apart from its count", lane);
+
+    a_pointer_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (rd_ptr[lane] <= LAST_PTR) && (wr_ptr[lane] <= LAST_PTR))
+    else $error("af_deskew: lane %0d pointer past the last word", lane);
 
     a_no_overwrite :
     assert property (@(posedge clk) disable iff (!rst_n)
