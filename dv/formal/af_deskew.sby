@@ -1,28 +1,29 @@
 [tasks]
-order
-time
+order prove
+time prove
+order_3 prove
+time_3 prove
 cover
 
 [options]
-order: mode bmc
-order: depth 11
-time: mode bmc
-time: depth 12
+prove: mode prove
+prove: depth 3
 cover: mode cover
-cover: depth 16
-timeout 1200
+cover: depth 20
+timeout 600
 
 [engines]
-order: abc bmc3
-time: abc bmc3
+prove: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-read_slang --ignore-assertions af_pkg.sv fakeregfile_128x64.sv af_ram_1r1w.sv af_fifo.sv af_deskew.sv af_deskew_formal_ports.sv -G DEPTH=2 -G TAG_BITS=7 -G DATA_BITS=4 -G STAMP_BITS=1 --top af_deskew_formal_ports
-order: read_slang -D FORMAL -G CHECK_TIME=0 -G COVER=0 af_pkg.sv af_deskew_formal.sv --top af_deskew_formal
-time: read_slang -D FORMAL -G CHECK_ORDER=0 -G COVER=0 af_pkg.sv af_deskew_formal.sv --top af_deskew_formal
-cover: read_slang -D FORMAL -G CHECK_ORDER=0 -G CHECK_TIME=0 af_pkg.sv af_deskew_formal.sv --top af_deskew_formal
+order: read_slang -D FORMAL -G DEPTH=2 -G STAMP_BITS=1 -G CHECK_TIME=0 -G COVER=0 af_pkg.sv fakeregfile_128x64.sv af_ram_1r1w.sv af_deskew.sv af_deskew_formal_ports.sv af_deskew_formal.sv --top af_deskew_formal
+time: read_slang -D FORMAL -G DEPTH=2 -G STAMP_BITS=1 -G CHECK_ORDER=0 -G COVER=0 af_pkg.sv fakeregfile_128x64.sv af_ram_1r1w.sv af_deskew.sv af_deskew_formal_ports.sv af_deskew_formal.sv --top af_deskew_formal
+order_3: read_slang -D FORMAL -G DEPTH=3 -G PERIOD_W=3 -G SKEW=2 -G STAMP_BITS=1 -G CHECK_TIME=0 -G COVER=0 af_pkg.sv fakeregfile_128x64.sv af_ram_1r1w.sv af_deskew.sv af_deskew_formal_ports.sv af_deskew_formal.sv --top af_deskew_formal
+time_3: read_slang -D FORMAL -G DEPTH=3 -G PERIOD_W=3 -G SKEW=2 -G STAMP_BITS=1 -G CHECK_ORDER=0 -G COVER=0 af_pkg.sv fakeregfile_128x64.sv af_ram_1r1w.sv af_deskew.sv af_deskew_formal_ports.sv af_deskew_formal.sv --top af_deskew_formal
+cover: read_slang -D FORMAL -G DEPTH=2 -G STAMP_BITS=1 -G CHECK_ORDER=0 -G CHECK_TIME=0 af_pkg.sv fakeregfile_128x64.sv af_ram_1r1w.sv af_deskew.sv af_deskew_formal_ports.sv af_deskew_formal.sv --top af_deskew_formal
 prep -top af_deskew_formal
+chformal -remove c:*a_lane_order
 memory_map
 opt -fast
 
@@ -30,7 +31,6 @@ opt -fast
 ../../rtl/af_pkg.sv
 ../../rtl/macros/fakeregfile_128x64.sv
 ../../rtl/af_ram_1r1w.sv
-../../rtl/af_fifo.sv
 ../../rtl/af_deskew.sv
 af_deskew_formal_ports.sv
 af_deskew_formal.sv

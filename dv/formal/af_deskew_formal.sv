@@ -8,12 +8,8 @@ module af_deskew_formal
     parameter bit CHECK_ORDER = 1'b1,
     parameter bit CHECK_TIME = 1'b1,
     parameter bit COVER = 1'b1,
-    parameter bit STEADY = 1'b0,
-    parameter bit FIXED_ROUTE = 1'b0,
-    parameter bit RESET_ONCE = 1'b0,
-    parameter bit CHECK_RECENT = 1'b1,
-    parameter logic [LANES-1:0][1:0] ROUTE = {2'd2, 2'd0, 2'd3, 2'd1},
     parameter int unsigned DATA_BITS = 4,
+    parameter int unsigned STAMP_BITS = STAMP_W,
     localparam int unsigned WINDOW = 2 * DEPTH + 4,
     localparam int unsigned POS_W = ($clog2(
         WINDOW
@@ -48,23 +44,11 @@ module af_deskew_formal
 
   assign out_seen = out_blk;
 
-`ifdef FORMAL
-  af_deskew_formal_ports u_ports (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .active      (active),
-      .block_locked(block_locked),
-      .lane_in     (lane_in),
-      .state_in    (state_in),
-      .out_seen    (out_blk),
-      .aligned     (aligned),
-      .events      (events)
-  );
-`else
   af_deskew_formal_ports #(
-      .DEPTH    (DEPTH),
-      .TAG_BITS (TAG_W),
-      .DATA_BITS(DATA_BITS)
+      .DEPTH     (DEPTH),
+      .TAG_BITS  (TAG_W),
+      .DATA_BITS (DATA_BITS),
+      .STAMP_BITS(STAMP_BITS)
   ) u_ports (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -76,7 +60,6 @@ module af_deskew_formal
       .aligned     (aligned),
       .events      (events)
   );
-`endif
 
   // reset in the first cycle
   logic first = 1'b1;
@@ -88,8 +71,6 @@ module af_deskew_formal
   always_comb begin
     if (first) begin
       assume (!rst_n);
-    end else if (RESET_ONCE) begin
-      assume (rst_n);
     end
   end
 
@@ -194,9 +175,6 @@ module af_deskew_formal
   m_route :
   assume property (@(posedge clk) first || route_legal);
 
-  m_fixed_route :
-  assume property (@(posedge clk) !FIXED_ROUTE || (route == ROUTE));
-
   m_lane :
   assume property (@(posedge clk) first || !rst_n || (&lane_legal));
 
@@ -219,18 +197,6 @@ module af_deskew_formal
 
   m_spacing :
   assume property (@(posedge clk) first || !rst_n || ((valid_q & valid_now) == '0));
-
-  // with STEADY, every lane holds its locks and the deskew stays active after reset
-  logic [LANES-1:0] lane_locked;
-
-  always_comb begin
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      lane_locked[lane] = state_in[lane].locked;
-    end
-  end
-
-  m_steady :
-  assume property (@(posedge clk) !STEADY || first || (active && (&block_locked) && (&lane_locked)));
 
   // expected read-out
   logic expect_valid;
@@ -289,7 +255,7 @@ module af_deskew_formal
     assert property (@(posedge clk) !rst_n || pair_ok);
 
     p_recent :
-    assert property (@(posedge clk) !rst_n || !CHECK_RECENT || recent_ok);
+    assert property (@(posedge clk) !rst_n || recent_ok);
 
     p_aligned :
     assert property (@(posedge clk) !rst_n || read_aligned);
@@ -367,7 +333,7 @@ module af_deskew_formal
   // once its lane has moved WINDOW blocks past it, so a later block with the same tag is not
   // mistaken for it. Only the low DATA_BITS of the payload are compared, to keep the other bits
   // out of the proof.
-  if (CHECK_ORDER && CHECK_RECENT) begin : g_data
+  if (CHECK_ORDER) begin : g_data
     logic tracked;
     tag_t tracked_tag;
     logic [DATA_BITS-1:0] tracked_block;
@@ -403,6 +369,30 @@ module af_deskew_formal
     p_data :
     assert property (@(posedge clk) !rst_n || (&data_ok));
 
+    // a followed block still held in a FIFO keeps its payload there
+    logic [POS_W-1:0] tracked_age;
+
+    assign tracked_age = age(tracked_tag);
+
+    p_tracked_age :
+    assert property (@(posedge clk) !rst_n || !tracked
+        || ((tracked_age != '0) && (tracked_age <= POS_W'(WINDOW + 1))));
+
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      logic [DEPTH-1:0] held_ok;
+
+      always_comb begin
+        for (int unsigned index = 0; index < DEPTH; index++) begin
+          held_ok[index] = !tracked_live || (POS_W'(index) >= g_state.g_lane[lane].held)
+              || (g_state.g_lane[lane].entry[index][g_state.ENTRY_TAG+:TAG_W] != tracked_tag)
+              || (g_state.g_lane[lane].entry[index][g_state.ENTRY_DATA+:DATA_BITS] == tracked_block);
+        end
+      end
+
+      p_tracked_held :
+      assert property (@(posedge clk) !rst_n || (&held_ok));
+    end
+
 `ifndef FORMAL
     s_data :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -416,9 +406,188 @@ module af_deskew_formal
 `endif
   end
 
+  // State invariants for the induction. They tie the deskew's FIFO contents, read by
+  // hierarchical name, to the lane positions, and hold in every reachable state.
+  if (CHECK_ORDER || CHECK_TIME) begin : g_state
+    localparam int unsigned PTR_W = unsigned'((DEPTH > 1) ? $clog2(DEPTH) : 1);
+    localparam int unsigned ENTRY_W = 1 + BLOCK_W + STAMP_W;
+    localparam int unsigned ENTRY_DATA = STAMP_W;
+    localparam int unsigned ENTRY_TAG = STAMP_W + DATA_BITS;
+
+    typedef logic [POS_W-1:0] pos_t;
+
+    // the data position after a data position, past a marker
+    function automatic pos_t data_after(input pos_t round);
+      pos_t next;
+      next = round + 1'b1;
+      if (next[PERIOD_W-1:0] == '0) begin
+        next = next + 1'b1;
+      end
+      return next;
+    endfunction
+
+    function automatic pos_t data_ahead(input pos_t round, input int unsigned steps);
+      pos_t ahead;
+      ahead = round;
+      for (int unsigned step = 0; step < DEPTH; step++) begin
+        if (step < steps) begin
+          ahead = data_after(ahead);
+        end
+      end
+      return ahead;
+    endfunction
+
+    // Data positions from a data position up to a lane position. A lane may be behind only by
+    // the marker just before it, and any other lane behind gives a count no FIFO can hold.
+    function automatic pos_t data_between(input pos_t from, input pos_t to);
+      pos_t span;
+      logic [POS_W:0] reach;
+      span  = to - from;
+      reach = (POS_W + 1)'(from[PERIOD_W-1:0]) + (POS_W + 1)'(span) - 1'b1;
+      if ((span == '0) || ((span == '1) && (from[PERIOD_W-1:0] == PERIOD_W'(1)))) begin
+        return '0;
+      end
+      if (span[POS_W-1]) begin
+        return '1;
+      end
+      return span - POS_W'(reach >> PERIOD_W);
+    endfunction
+
+    // first data position after the lane's latest marker
+    function automatic pos_t round_start(input pos_t lane_position);
+      pos_t last;
+      last = lane_position - 1'b1;
+      return {last[POS_W-1:PERIOD_W], PERIOD_W'(1)};
+    endfunction
+
+    logic [1:0] next_pcs;
+    logic filling;
+    logic [LANES-1:0] started;
+    tag_t next_tag;
+    pos_t next_round;
+
+    assign next_pcs = u_ports.u_deskew.next_pcs;
+    assign filling  = u_ports.u_deskew.filling;
+    assign started  = u_ports.u_deskew.started;
+
+    // the block the deskew reads next
+    always_comb begin
+      if (out_blk[0].valid) begin
+        next_tag = tag_next(out_blk[1].valid ? tag_1 : tag_0);
+      end else if (expect_valid) begin
+        next_tag = expect_tag;
+      end else begin
+        next_tag = {round_start(position[lane_of[0]]), 2'd0};
+      end
+      next_round = tag_position(next_tag);
+    end
+
+    logic [LANES-1:0] order_ok;
+
+    always_comb begin
+      for (int unsigned rank = 0; rank < LANES; rank++) begin
+        order_ok[rank] = (u_ports.u_deskew.order_lane[rank] == lane_of[next_pcs+2'(rank)]);
+      end
+    end
+
+    p_next_lane :
+    assert property (@(posedge clk) !rst_n || !aligned
+        || ((next_tag[1:0] == next_pcs) && (next_round[PERIOD_W-1:0] != '0)));
+
+    p_order_lane :
+    assert property (@(posedge clk) !rst_n || !aligned || (&order_ok));
+
+    p_expect_aligned :
+    assert property (@(posedge clk) !rst_n || ((!expect_valid && !out_blk[0].valid) || aligned_q));
+
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      logic head_valid;
+      logic fetch_valid;
+      logic [PTR_W-1:0] rd_ptr;
+      logic [ENTRY_W-1:0] head;
+      logic [ENTRY_W-1:0] fetched;
+      logic [ENTRY_W-1:0] word[DEPTH];
+      pos_t held;
+      pos_t lane_round;
+      pos_t first_round;
+      pos_t expect_held;
+      logic [DEPTH-1:0][ENTRY_W-1:0] entry;
+      logic [DEPTH-1:0] entry_ok;
+
+      assign head_valid = u_ports.u_deskew.head_valid[lane];
+      assign fetch_valid = u_ports.u_deskew.fetch_valid[lane];
+      assign rd_ptr = u_ports.u_deskew.rd_ptr[lane];
+      assign head = u_ports.u_deskew.head[lane];
+      assign fetched = u_ports.u_deskew.fetched[lane];
+      assign held = POS_W'(head_valid) + POS_W'(u_ports.u_deskew.ram_count[lane]);
+
+      for (genvar index = 0; index < DEPTH; index++) begin : g_word
+        assign word[index] = u_ports.u_deskew.g_fifo[lane].u_ram.g_flops.mem[index];
+      end
+
+      // FIFO entries oldest first, the head register ahead of the RAM
+      always_comb begin
+        for (int unsigned index = 0; index < DEPTH; index++) begin
+          int unsigned ram_index;
+          ram_index = int'(rd_ptr) + index - int'(head_valid);
+          if (ram_index >= DEPTH) begin
+            ram_index = ram_index - DEPTH;
+          end
+          entry[index] = (head_valid && (index == 0)) ? head : word[ram_index];
+        end
+      end
+
+      // Aligned, the lane holds every data block from the one it reads next up to its position.
+      // While filling, a started lane holds every data block since its marker.
+      assign lane_round  = (route_q[lane] >= next_pcs) ? next_round : data_after(next_round);
+      assign first_round = aligned ? lane_round : round_start(position[lane]);
+
+      always_comb begin
+        if (aligned || (filling && started[lane])) begin
+          expect_held = data_between(first_round, position[lane]);
+        end else begin
+          expect_held = '0;
+        end
+        for (int unsigned index = 0; index < DEPTH; index++) begin
+          tag_t entry_tag;
+          entry_tag = {data_ahead(first_round, index), route_q[lane]};
+          entry_ok[index] = (POS_W'(index) >= held)
+              || (entry[index][ENTRY_TAG+:TAG_W] == entry_tag);
+        end
+      end
+
+      p_held :
+      assert property (@(posedge clk) !rst_n || (held == expect_held));
+
+      p_entries :
+      assert property (@(posedge clk) !rst_n || (&entry_ok));
+
+      p_fetched :
+      assert property (@(posedge clk) !rst_n || !fetch_valid
+          || (fetched[ENTRY_DATA+:TAG_W+DATA_BITS] == word[rd_ptr][ENTRY_DATA+:TAG_W+DATA_BITS]));
+    end
+  end
+
   // reachability
   if (COVER) begin : g_cover
     logic [1:0] marker_rounds;
+    logic [LANES-1:0] lane_locked;
+    logic lock_lost;
+
+    always_comb begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        lane_locked[lane] = state_in[lane].locked;
+      end
+    end
+
+    // a lane lock lost while aligned
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lock_lost <= 1'b0;
+      end else if (aligned && !((&block_locked) && (&lane_locked))) begin
+        lock_lost <= 1'b1;
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -439,6 +608,9 @@ module af_deskew_formal
 
     c_align_loss :
     cover property (@(posedge clk) rst_n && events[CNT_ALIGN_LOSS] && aligned_q);
+
+    c_realign :
+    cover property (@(posedge clk) rst_n && aligned && !aligned_q && lock_lost);
   end
 
 endmodule

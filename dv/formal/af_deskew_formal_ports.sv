@@ -1,5 +1,4 @@
-// The deskew with packed ports and a narrow block, so that the proof can read it apart from the
-// harness and carry only the bits it checks
+// The deskew with packed ports and a narrow block, so that the proof carries only the bits it checks
 module af_deskew_formal_ports
   import af_pkg::*;
 #(

@@ -6,6 +6,10 @@ module af_deskew_formal_tb;
   localparam int unsigned DEPTH = DESKEW_DEPTH;
   localparam int unsigned PERIOD_W = 7;
   localparam int unsigned SKEW = 32;
+`elsif DESKEW_DEPTH_3
+  localparam int unsigned DEPTH = 3;
+  localparam int unsigned PERIOD_W = 3;
+  localparam int unsigned SKEW = 2;
 `else
   localparam int unsigned DEPTH = 2;
   localparam int unsigned PERIOD_W = 2;

@@ -79,17 +79,18 @@ formal-sim-enable: $(FORMAL_BUILD)/sim.f
 	@$(call formal_sim,sim-enable,)
 
 # Deskew proofs: order covers loss, duplication, order and payload, time covers the read-out rule,
-# and cover shows that the lane assumptions still reach alignment and read-out
+# and cover shows that the lane assumptions still reach alignment, read-out past a marker round and
+# realignment
 DESKEW_SIM_SOURCES := rtl/af_pkg.sv rtl/macros/fakeregfile_128x64.sv rtl/af_ram_1r1w.sv \
   rtl/af_fifo.sv rtl/af_deskew.sv $(FORMAL_DIR)/af_deskew_formal_ports.sv \
   $(FORMAL_DIR)/af_deskew_formal.sv $(FORMAL_DIR)/af_deskew_formal_tb.sv
-DESKEW_TASKS := order time cover
+DESKEW_TASKS := order time order_3 time_3 cover
 DESKEW_TOOLS := $(FORMAL_TOOLS) bitwuzla
 
 .PHONY: formal-deskew formal-deskew-sim
 
-# The tasks run side by side. Each passes only when SymbiYosys reports PASS, so a counterexample,
-# an unreached cover, a time-out or a tool error fails the target.
+# The tasks run side by side. Each passes only when SymbiYosys reports PASS, so a counterexample, a
+# failed induction step, an unreached cover, a time-out or a tool error fails the target.
 formal-deskew:
 	@for tool in $(DESKEW_TOOLS); do command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; done; \
 	mkdir -p $(FORMAL_BUILD); \
@@ -100,7 +101,7 @@ formal-deskew:
 	done; wait; \
 	fail=0; for task in $(DESKEW_TASKS); do \
 	  status=$$(awk '{print $$1; exit}' $(FORMAL_BUILD)/deskew-$$task/status 2>/dev/null); \
-	  grep -E 'summary: (Elapsed clock|.*failed|.*reached|.*unreached|counterexample)' \
+	  grep -E 'summary: (Elapsed clock|.*failed|.*reached|.*unreached|counterexample|successful)' \
 	    $(FORMAL_BUILD)/deskew-$$task.log; \
 	  echo "formal deskew $$task: $${status:-ERROR}"; [ "$$status" = PASS ] || fail=1; \
 	done; exit $$fail
@@ -118,9 +119,10 @@ deskew_sim = cd $(FORMAL_BUILD) && \
     grep -m 20 -i 'error\|fatal' $(1).log; \
     echo "$(1): FAIL (log $(FORMAL_BUILD)/$(1).log)"; exit 1; fi
 
-# the proof's size, then the real FIFO depth and skew
+# the proofs' two sizes, then the real FIFO depth and skew
 formal-deskew-sim: $(FORMAL_BUILD)/deskew-sim.f
 	@fail=0; \
 	( $(call deskew_sim,deskew-sim,) ) || fail=1; \
+	( $(call deskew_sim,deskew-sim-3,$(call sim_define,DESKEW_DEPTH_3)) ) || fail=1; \
 	( $(call deskew_sim,deskew-sim-full,$(call sim_define,DESKEW_FULL_SIZE)) ) || fail=1; \
 	exit $$fail
