@@ -198,6 +198,14 @@ module af_deskew_formal
   m_spacing :
   assume property (@(posedge clk) first || !rst_n || ((valid_q & valid_now) == '0));
 
+  logic [LANES-1:0] lane_locked;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      lane_locked[lane] = state_in[lane].locked;
+    end
+  end
+
   // expected read-out
   logic expect_valid;
   tag_t expect_tag;
@@ -296,6 +304,9 @@ module af_deskew_formal
     logic held_back_q;
     logic slot_1_ok;
     logic slot_0_ok;
+    logic [LANES-1:0] overflow_due;
+    logic kept;
+    logic kept_q;
 
     assign expect_age  = age(expect_tag);
     assign follow_age  = age(tag_next(tag_0));
@@ -305,11 +316,22 @@ module af_deskew_formal
     assign slot_1_ok   = !(out_blk[0].valid && expect_valid && follow_here) || out_blk[1].valid;
     assign slot_0_ok   = !held_back_q || !aligned;
 
+    // A data block that reaches a lane already holding DEPTH blocks overflows its FIFO. Without
+    // that, a lock loss or a drop of active, alignment must hold.
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_full
+      assign overflow_due[lane] = (g_state.g_lane[lane].expect_held == POS_W'(DEPTH))
+          && lane_in[lane].valid && !at_marker[lane];
+    end
+
+    assign kept = aligned && active && (&block_locked) && (&lane_locked) && !(|overflow_due);
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         held_back_q <= 1'b0;
+        kept_q      <= 1'b0;
       end else begin
         held_back_q <= held_back;
+        kept_q      <= kept;
       end
     end
 
@@ -319,6 +341,9 @@ module af_deskew_formal
     p_slot_0 :
     assert property (@(posedge clk) !rst_n || slot_0_ok);
 
+    p_kept :
+    assert property (@(posedge clk) !rst_n || !kept_q || aligned);
+
 `ifndef FORMAL
     s_slot_1 :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -326,6 +351,9 @@ module af_deskew_formal
 
     s_slot_0 :
     assert property (@(posedge clk) disable iff (!rst_n) held_back |=> !aligned);
+
+    s_kept :
+    assert property (@(posedge clk) disable iff (!rst_n) kept |=> aligned);
 `endif
   end
 
@@ -497,6 +525,10 @@ module af_deskew_formal
     p_order_lane :
     assert property (@(posedge clk) !rst_n || !aligned || (&order_ok));
 
+    p_round_first :
+    assert property (@(posedge clk) !rst_n || !aligned || (next_pcs == '0)
+        || (u_ports.u_deskew.round_first == (next_round[PERIOD_W-1:0] == PERIOD_W'(1))));
+
     p_expect_aligned :
     assert property (@(posedge clk) !rst_n || ((!expect_valid && !out_blk[0].valid) || aligned_q));
 
@@ -513,6 +545,7 @@ module af_deskew_formal
       pos_t expect_held;
       logic [DEPTH-1:0][ENTRY_W-1:0] entry;
       logic [DEPTH-1:0] entry_ok;
+      logic after_marker_ok;
 
       assign head_valid = u_ports.u_deskew.head_valid[lane];
       assign fetch_valid = u_ports.u_deskew.fetch_valid[lane];
@@ -551,34 +584,33 @@ module af_deskew_formal
         for (int unsigned index = 0; index < DEPTH; index++) begin
           tag_t entry_tag;
           entry_tag = {data_ahead(first_round, index), route_q[lane]};
-          entry_ok[index] = (POS_W'(index) >= held)
-              || (entry[index][ENTRY_TAG+:TAG_W] == entry_tag);
+          entry_ok[index] = (POS_W'(index) >= held) || (
+              (entry[index][ENTRY_TAG+:TAG_W] == entry_tag)
+              && (entry[index][ENTRY_W-1] == (entry_tag[2+:PERIOD_W] == PERIOD_W'(1))));
         end
       end
+
+      // the first mark of the next block written
+      assign after_marker_ok = !(aligned || (filling && started[lane]))
+          || (u_ports.u_deskew.after_marker[lane] == (position[lane][PERIOD_W-1:0] == PERIOD_W'(1)));
 
       p_held :
       assert property (@(posedge clk) !rst_n || (held == expect_held));
 
       p_entries :
-      assert property (@(posedge clk) !rst_n || (&entry_ok));
+      assert property (@(posedge clk) !rst_n || ((&entry_ok) && after_marker_ok));
 
       p_fetched :
       assert property (@(posedge clk) !rst_n || !fetch_valid
-          || (fetched[ENTRY_DATA+:TAG_W+DATA_BITS] == word[rd_ptr][ENTRY_DATA+:TAG_W+DATA_BITS]));
+          || ((fetched[ENTRY_DATA+:TAG_W+DATA_BITS] == word[rd_ptr][ENTRY_DATA+:TAG_W+DATA_BITS])
+              && (fetched[ENTRY_W-1] == word[rd_ptr][ENTRY_W-1])));
     end
   end
 
   // reachability
   if (COVER) begin : g_cover
     logic [1:0] marker_rounds;
-    logic [LANES-1:0] lane_locked;
     logic lock_lost;
-
-    always_comb begin
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        lane_locked[lane] = state_in[lane].locked;
-      end
-    end
 
     // a lane lock lost while aligned
     always_ff @(posedge clk or negedge rst_n) begin
