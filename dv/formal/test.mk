@@ -84,7 +84,7 @@ formal-sim-enable: $(FORMAL_BUILD)/sim.f
 DESKEW_SIM_SOURCES := rtl/af_pkg.sv rtl/macros/fakeregfile_128x64.sv rtl/af_ram_1r1w.sv \
   rtl/af_fifo.sv rtl/af_deskew.sv $(FORMAL_DIR)/af_deskew_formal_ports.sv \
   $(FORMAL_DIR)/af_deskew_formal.sv $(FORMAL_DIR)/af_deskew_formal_tb.sv
-DESKEW_TASKS := order time order_3 time_3 cover
+DESKEW_TASKS := order time order_3 time_3 cover cover_3
 DESKEW_TOOLS := $(FORMAL_TOOLS) bitwuzla
 
 .PHONY: formal-deskew formal-deskew-sim
