@@ -29,10 +29,6 @@ Missed targets and failing checks
   that the start rule lets start at once, and ``test-top-latency-fast-40g`` measures those at 10 to
   15 cycles. With other seeds that test reaches exactly 16, so the 40G margin to the target is
   thin.
-* ``formal-deskew`` is a bounded check, 11 cycles from reset (12 for the read-out timing), at a
-  FIFO depth of 2 with a marker every 4 blocks. The unbounded engine gave no answer in 20 minutes,
-  and a read-out that passes a marker round mid-stream first appears at step 14, so that case is
-  checked only in simulation (``formal-deskew-sim`` and the deskew unit tests).
 
 Weaknesses
 ----------
@@ -43,6 +39,11 @@ Weaknesses
 * With the 40G reset margin every order from a template under 120 bytes is deferred at its fire.
   The framer keeps the fired order's first lines for one cycle and starts it like a fast-path
   order when its frame passes in that cycle, which keeps most deferred orders within the target.
+* The deskew proofs (``formal-deskew``) run at FIFO depths of 2 and 3, with a marker every 4 or 8
+  blocks and a skew of 1 or 2 blocks, not at the real 48 blocks, marker interval and 32 blocks of
+  skew. At these sizes no lane goes 40 blocks without a marker slot, so the start guard never holds
+  an attempt back, and the proofs rely on the FIFO overflow to end an attempt that started lanes at
+  markers of different rounds. The stamp rule is checked only in simulation.
 * The deskew's spare entries absorb a rate difference between lanes only for a while (about 80,000
   blocks per lane at 200 ppm), because the lanes of one link carry one rate. The lane models keep
   their ppm offsets within two blocks of each other, so long-term drift is not exercised.

@@ -8,7 +8,7 @@ the RX copy, the trigger table, and the commit point with the output stage. Ever
 else is tested at the top level, where a lane model drives the receive lanes, a gearbox model
 requests transmit blocks, and the C reference model predicts every frame, kill and counter. The
 safety core (order queue and commit point) is also proved formally, and the deskew's no-loss
-invariant is checked formally at a small size. Every test is a make target
+invariant is proved formally at small sizes. Every test is a make target
 with a fixed seed, and ``make test`` runs them all.
 
 Requirement targets
@@ -92,9 +92,11 @@ and at the reset interval in ``test-top-smoke-amreset-40g``.
    * - Mode changes 10GBASE-R to 40GBASE-R and back
      - ``test-top-modes-40g``
 
-The deskew's no-loss invariant is checked formally at a small size (``formal-deskew``, bounded at
-11 cycles), and the deskew has its own testbench (``test-deskew-directed`` and
-``-random-1`` to ``-3``).
+The deskew's no-loss invariant is proved by induction, without a depth bound, at FIFO depths 2 and
+3 (``formal-deskew``), together with its read-out rule and the rule that alignment holds while
+every lane stays locked and no FIFO overflows. Covers show alignment, a read-out past a marker
+round in mid-stream and a realignment after lock loss. The deskew has its own testbench
+(``test-deskew-directed`` and ``-random-1`` to ``-3``).
 
 Cover points
 ------------

@@ -65,7 +65,7 @@ Each figure comes from the make target named beside it.
 | Clock at the ASAP7 slow corner | 2,500 ps | missed by 70 ps (ideal clock) on 43 endpoints, 41 in the feed walk; layout estimate +0.8 ps; see the known issues | `make synth` |
 | Each unit alone | 2,500 ps | every unit meets it between its own registers (smallest +124.5 ps, the TX framer); the parser and the output stage miss only from inputs taken 750 ps late | `make synth-units` |
 | Line and branch coverage | 90% each, and the test plan's cover points | 98.5% of lines and 96.9% of branches of the RTL, all 52 cover points reached | `make coverage` |
-| Kill and deskew invariants | proved at small sizes | the kill proofs at full size, the deskew no-loss check bounded at 11 cycles | `make formal` |
+| Kill and deskew invariants | proved at small sizes | the kill proofs at full size, and the deskew's no-loss, order, read-out and alignment-hold properties proved by induction at FIFO depths 2 and 3 | `make formal` |
 | Mutants | every one caught, at most two waived | 43 rows: 41 killed, 2 waived with their reasons | `make mutants` |
 
 ## Documents
