@@ -44,3 +44,6 @@ synth_run = TMPDIR=/tmp $(SYN) tools/synth.tcl -top $(1) -out $(4) -sdc $(SYNTH_
 	$(foreach file,$(SYNTH_LIBS),-lib $(file)) $(foreach file,$(SYNTH_LEFS),-lef $(file)) \
 	$(foreach pattern,$(SYNTH_DONT_USE),-dont_use '$(pattern)') $(if $(SYNTH_RC),-rc $(SYNTH_RC)) \
 	$(if $(5),-reset $(5)) -threads $(SYNTH_THREADS)
+
+# layout, kept apart with its own tool
+include tools/layout.mk
