@@ -46,4 +46,5 @@ mutants:
 
 # unit and top-level test fragments, each adding its own targets
 include syn/synth.mk
+include pnr/pnr.mk
 include $(sort $(wildcard dv/*/test.mk dv/unit/*/test.mk))
