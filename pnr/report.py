@@ -56,6 +56,29 @@ def stage_seconds(log):
     return int(hours or 0) * 3600 + int(minutes) * 60 + float(seconds)
 
 
+def flow_figure(path, pattern):
+    """One number from the flow's own report of a stage."""
+    if not path.is_file():
+        fail(f"missing report {path}")
+    match = re.search(rf"^{pattern} (-?\d+(?:\.\d+)?)$", path.read_text(), re.M)
+    if not match:
+        fail(f"no {pattern!r} in {path}")
+    return float(match.group(1))
+
+
+def check_against_flow(figures, figures_path, flow_path):
+    """The hooks time each corner and the flow both at once, so the two must agree."""
+    ours = min(need(figures, f"setup_wns_{corner}", figures_path) for corner in ("WC", "BC"))
+    theirs = flow_figure(flow_path, "worst slack max")
+    if abs(ours - theirs) > 0.1:
+        fail(f"setup worst slack {ours} in {figures_path} but {theirs} in {flow_path}")
+    for kind in ("setup", "hold"):
+        counts = [need(figures, f"{kind}_failing_{corner}", figures_path) for corner in ("WC", "BC")]
+        theirs = flow_figure(flow_path, f"{kind} violation count")
+        if not max(counts) <= theirs <= sum(counts):
+            fail(f"{kind} failing endpoints {counts} in {figures_path} but {theirs:.0f} in {flow_path}")
+
+
 def unit_of(endpoint):
     """The top-level instance and the one below it, or the port."""
     parts = endpoint.replace("\\", "").split("/")[0].split(".")
@@ -94,6 +117,8 @@ def main():
     cts = read_figures(cts_path)
     final = read_figures(final_path)
     design = read_figures(design_path)
+    check_against_flow(cts, cts_path, reports / "4_cts_final.rpt")
+    check_against_flow(final, final_path, reports / "6_finish.rpt")
     for result in ("6_final.v", "6_final.sdc", "6_final.gds"):
         if not (results / result).is_file():
             fail(f"missing result {results / result}")
@@ -120,6 +145,10 @@ def main():
     row("Clock skew at WC after CTS / after route (ps)",
         f"{need(cts, 'clock_skew_WC', cts_path):.1f} / "
         f"{need(final, 'clock_skew_WC', final_path):.1f}")
+    finish_path = reports / "6_finish.rpt"
+    row("Slew, capacitance and fan-out faults",
+        ", ".join(f"{flow_figure(finish_path, f'max {kind} violation count'):.0f}"
+                  for kind in ("slew", "cap", "fanout")))
     row("Cells (no fill or taps)", f"{need(design, 'cells', design_path):.0f}")
     row("Registers", f"{need(design, 'registers', design_path):.0f}")
     row("Macros", f"{need(design, 'macros', design_path):.0f}")

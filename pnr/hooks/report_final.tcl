@@ -16,7 +16,7 @@ foreach inst [$block getInsts] {
   if { [$master isBlock] } {
     incr macros
     set macro_area [expr { $macro_area + $area }]
-  } elseif { [lsearch -exact $physical_only $master] < 0 } {
+  } elseif { [lsearch -exact $physical_only [$master getName]] < 0 } {
     incr cells
     set cell_area [expr { $cell_area + $area }]
   }
@@ -38,8 +38,11 @@ drt::check_drc -output_file $drc_file
 set drc_count 0
 set drc_report [open $drc_file r]
 foreach line [split [read $drc_report] "\n"] {
-  if { [string match "violation type:*" [string trim $line]] } {
+  set line [string trim $line]
+  if { [string match "violation type:*" $line] } {
     incr drc_count
+  } elseif { $line != "" && ![string match "srcs:*" $line] && ![string match "bbox = *" $line] } {
+    error "cannot parse the DRC report line: $line"
   }
 }
 close $drc_report
