@@ -27,8 +27,6 @@ module af_verdict
   localparam int unsigned KIND_PASS = CAUSES;
   localparam int unsigned KIND_FAIL = CAUSES + 1;
   localparam int unsigned HITS_W = $clog2(NUM_FIDS + 1);
-  localparam int unsigned BACKLOG_W = 2;
-  localparam logic [BACKLOG_W-1:0] BACKLOG_MAX = '1;
   localparam logic [HITS_W-1:0] EMIT_MAX = HITS_W'(2);
 
   // per-ID state
@@ -61,9 +59,6 @@ module af_verdict
 
   // verdict and cause counting
   logic [KINDS-1:0][HITS_W-1:0] hits;
-  logic [KINDS-1:0][BACKLOG_W-1:0] backlog;
-  logic [KINDS-1:0][HITS_W-1:0] backlog_sum;
-  logic [KINDS-1:0][HITS_W-1:0] emit_count;
   logic [KINDS-1:0] emit_first;
   logic [KINDS-1:0] emit_second;
   cause_t cause_first;
@@ -176,8 +171,8 @@ module af_verdict
     end
   end
 
-  // Verdicts count when they are known and each cause once per frame. Two counts of a kind go out
-  // in one cycle, on the two event vectors, and any more wait in a small backlog.
+  // Verdicts count when they are known and each cause once per frame. At most two frames get a
+  // verdict or a cause in one cycle, so two counts of a kind go out on the two event vectors.
   always_comb begin
     for (int unsigned kind = 0; kind < KINDS; kind++) begin
       hits[kind] = '0;
@@ -190,65 +185,59 @@ module af_verdict
       hits[KIND_FAIL] = hits[KIND_FAIL] + HITS_W'(fail_due[id]);
     end
     for (int unsigned kind = 0; kind < KINDS; kind++) begin
-      backlog_sum[kind] = hits[kind] + HITS_W'(backlog[kind]);
-      emit_first[kind]  = (backlog_sum[kind] != '0);
-      emit_second[kind] = (backlog_sum[kind] >= EMIT_MAX);
-      emit_count[kind]  = (backlog_sum[kind] >= EMIT_MAX) ? EMIT_MAX : backlog_sum[kind];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      backlog <= '0;
-    end else begin
-      for (int unsigned kind = 0; kind < KINDS; kind++) begin
-        if (backlog_sum[kind] > HITS_W'(BACKLOG_MAX) + EMIT_MAX) begin
-          backlog[kind] <= BACKLOG_MAX;
-        end else begin
-          backlog[kind] <= BACKLOG_W'(backlog_sum[kind] - emit_count[kind]);
-        end
-      end
+      emit_first[kind]  = (hits[kind] != '0);
+      emit_second[kind] = (hits[kind] >= EMIT_MAX);
     end
   end
 
   assign cause_first  = cause_t'(emit_first[CAUSES-1:0]);
   assign cause_second = cause_t'(emit_second[CAUSES-1:0]);
 
+  function automatic events_t count_events(input logic pass, input logic fail, input cause_t cause);
+    count_events                 = '0;
+    count_events[CNT_RX_PASS]    = pass;
+    count_events[CNT_RX_FAIL]    = fail;
+    count_events[CNT_FRAME_PCS]  = cause.pcs;
+    count_events[CNT_FCS]        = cause.fcs;
+    count_events[CNT_IP_HEADER]  = cause.ip_header;
+    count_events[CNT_LENGTH]     = cause.length;
+    count_events[CNT_RUNT]       = cause.runt;
+    count_events[CNT_GIANT]      = cause.giant;
+    count_events[CNT_UDP_LENGTH] = cause.udp_length;
+  endfunction
+
   // counter events
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      events <= '0;
+      events        <= '0;
       events_second <= '0;
     end else begin
-      events <= '0;
-      events[CNT_RX_PASS] <= emit_first[KIND_PASS];
-      events[CNT_RX_FAIL] <= emit_first[KIND_FAIL];
-      events[CNT_FRAME_PCS] <= cause_first.pcs;
-      events[CNT_FCS] <= cause_first.fcs;
-      events[CNT_IP_HEADER] <= cause_first.ip_header;
-      events[CNT_LENGTH] <= cause_first.length;
-      events[CNT_RUNT] <= cause_first.runt;
-      events[CNT_GIANT] <= cause_first.giant;
-      events[CNT_UDP_LENGTH] <= cause_first.udp_length;
-      events_second <= '0;
-      events_second[CNT_RX_PASS] <= emit_second[KIND_PASS];
-      events_second[CNT_RX_FAIL] <= emit_second[KIND_FAIL];
-      events_second[CNT_FRAME_PCS] <= cause_second.pcs;
-      events_second[CNT_FCS] <= cause_second.fcs;
-      events_second[CNT_IP_HEADER] <= cause_second.ip_header;
-      events_second[CNT_LENGTH] <= cause_second.length;
-      events_second[CNT_RUNT] <= cause_second.runt;
-      events_second[CNT_GIANT] <= cause_second.giant;
-      events_second[CNT_UDP_LENGTH] <= cause_second.udp_length;
+      events        <= count_events(emit_first[KIND_PASS], emit_first[KIND_FAIL], cause_first);
+      events_second <= count_events(emit_second[KIND_PASS], emit_second[KIND_FAIL], cause_second);
     end
   end
 
   // checks
+  logic [NUM_FIDS-1:0] sent;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent <= '0;
+    end else begin
+      sent <= (sent & ~alloc_hit) | pick_onehot;
+    end
+  end
+
   for (genvar id = 0; id < NUM_FIDS; id++) begin : g_check
     a_realloc_pending :
     assert property (@(posedge clk) disable iff (!rst_n) alloc_hit[id]
         |-> (state[id] != VS_PENDING) && !owed[id])
     else $error("af_verdict: frame ID %0d reallocated before its verdict", id);
+
+    a_realloc_sent :
+    assert property (@(posedge clk) disable iff (!rst_n) alloc_hit[id] && (state[id] != VS_FREE)
+        |-> sent[id])
+    else $error("af_verdict: frame ID %0d reallocated without a broadcast", id);
 
     a_event_allocated :
     assert property (@(posedge clk) disable iff (!rst_n) (bad_hit[id] || done_hit[id]
@@ -260,10 +249,9 @@ module af_verdict
         || fcs_hit[id]) |-> (state_now[id] != VS_PASS))
     else $error("af_verdict: event for frame ID %0d after its pass", id);
 
-    // one broadcast per ID: only a pending or held-back ID can be picked
     a_one_broadcast :
     assert property (@(posedge clk) disable iff (!rst_n) pick_onehot[id]
-        |-> (state_now[id] == VS_PENDING) || owed[id])
+        |-> !sent[id] || alloc_hit[id])
     else $error("af_verdict: second broadcast for frame ID %0d", id);
   end
 
@@ -276,10 +264,9 @@ module af_verdict
   else $error("af_verdict: verdict held back for more than one cycle");
 
   for (genvar kind = 0; kind < KINDS; kind++) begin : g_count_check
-    a_backlog_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) backlog_sum[kind]
-        <= HITS_W'(BACKLOG_MAX) + EMIT_MAX)
-    else $error("af_verdict: count backlog overflow");
+    a_two_counts :
+    assert property (@(posedge clk) disable iff (!rst_n) hits[kind] <= EMIT_MAX)
+    else $error("af_verdict: more than two counts of a kind in one cycle");
   end
 
 endmodule
