@@ -203,12 +203,21 @@ module af_am_lock
 
   // checks
   logic valid_q;
+  logic locked_q;
+  logic marker_q;
+  logic [PCS_W-1:0] candidate_lane_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q <= 1'b0;
+      valid_q          <= 1'b0;
+      locked_q         <= 1'b0;
+      marker_q         <= 1'b0;
+      candidate_lane_q <= '0;
     end else begin
-      valid_q <= used && lane_blk.valid;
+      valid_q          <= used && lane_blk.valid;
+      locked_q         <= locked;
+      marker_q         <= take && match[candidate_lane];
+      candidate_lane_q <= candidate_lane;
     end
   end
 
@@ -216,23 +225,22 @@ module af_am_lock
   assert property (@(posedge clk) disable iff (!rst_n) !(used && lane_blk.valid && valid_q))
   else $error("af_am_lock: two valid blocks of a 40GBASE-R lane in adjacent cycles");
 
-  a_marker_locked :
-  assert property (@(posedge clk) disable iff (!rst_n) !state.marker || (locked && lane_blk.valid))
-  else $error("af_am_lock: marker slot outside lock");
+  a_drop_out_of_run :
+  assert property (@(posedge clk) disable iff (!rst_n) !run |=> !locked && !candidate)
+  else $error("af_am_lock: marker lock held without block lock in 40GBASE-R");
 
-  a_remain_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(locked || candidate) || (remain <= am.interval))
-  else $error("af_am_lock: position count past the interval");
+  a_lock_or_search :
+  assert property (@(posedge clk) disable iff (!rst_n) !(locked && candidate))
+  else $error("af_am_lock: search running while locked");
 
   a_due_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(locked || candidate) || (due == (remain == '0)))
   else $error("af_am_lock: marker position flag apart from its count");
 
-  a_gain_match :
+  a_lock_on_marker :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !gain || (candidate && match[candidate_lane]))
+      locked && !locked_q |-> marker_q && (pcs_lane == candidate_lane_q))
   else $error("af_am_lock: lock gained without a matching marker");
 
 endmodule
