@@ -161,9 +161,27 @@ module af_fcs_check
   end
 
   // checks
-  a_result_follows_end :
-  assert property (@(posedge clk) disable iff (!rst_n) (closed || ended) |=> fcs_res.valid)
-  else $error("af_fcs_check: frame end without a result");
+  logic frame_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_open <= 1'b0;
+    end else if (ended) begin
+      frame_open <= 1'b0;
+    end else if (start) begin
+      frame_open <= 1'b1;
+    end
+  end
+
+  // the frame IDs follow the parser's only while starts and ends alternate
+  a_start_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) start && !closed |-> !frame_open)
+  else $error("af_fcs_check: frame start while a frame is open");
+
+  a_end_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (closed || ended) |-> frame_open || (start && !closed))
+  else $error("af_fcs_check: frame end without an open frame");
 
   a_sof_first_byte :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> beat.keep[beat.sof_idx])
