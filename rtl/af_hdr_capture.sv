@@ -26,6 +26,7 @@ module af_hdr_capture
 
   localparam int unsigned IDX_W = $clog2(BEAT_BYTES);
   localparam int unsigned ALIGN = 4;
+  localparam int unsigned ALIGN_W = $clog2(ALIGN);
   localparam int unsigned GROUPS = BEAT_BYTES / ALIGN;
 
   typedef logic [LEN_W-1:0] len_t;
@@ -86,10 +87,9 @@ module af_hdr_capture
   end
 
   // checks
-  for (genvar position = CAP_FIRST; position <= CAP_LAST; position++) begin : g_sel
-    a_sel_onehot :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sel_q[position]))
-    else $error("header byte selects more than one lane");
-  end
+  a_count_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      act && !frame_end |-> (count[ALIGN_W-1:0] == '0))
+  else $error("frame continues from a byte count off a four-byte boundary");
 
 endmodule

@@ -32,8 +32,6 @@ module af_ipv4_csum
   localparam int unsigned ETH_HDR = 14;
   localparam int unsigned TAG_BYTES = 4;
   localparam logic [3:0] IHL_MIN = 4'd5;
-  localparam int unsigned HDR_MIN = 20;
-  localparam int unsigned HDR_MAX = 60;
 
   typedef logic [LEN_W-1:0] len_t;
 
@@ -148,13 +146,14 @@ module af_ipv4_csum
     $error("the checksum adder tree takes 16-byte beats");
   end
 
-  // the bounds move together, a clamped header length apart
-  for (genvar t = 0; t <= MAX_TAGS; t++) begin : g_span
-    a_hdr_span :
+  // The IHL comes in an earlier beat than the header's last bytes, so once the header end is
+  // within reach it no longer moves.
+  for (genvar t = 0; t <= MAX_TAGS; t++) begin : g_settled
+    a_hdr_end_settled :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (hdr_to_q[t] == hdr_from_q[t]) || (((hdr_to_q[t] - hdr_from_q[t]) >= hdr_pos_t'(HDR_MIN))
-                                      && ((hdr_to_q[t] - hdr_from_q[t]) <= hdr_pos_t'(HDR_MAX))))
-    else $error("IPv4 header bounds out of step");
+      act && !sof_raw && (hdr_to_q[t] <= hdr_pos_t'(BEAT_BYTES))
+      |-> (hdr_to[t] == hdr_to_q[t] - hdr_pos_t'(nbytes)))
+    else $error("IPv4 header end moved after its last beat began");
   end
 
 endmodule
