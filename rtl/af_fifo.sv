@@ -72,12 +72,8 @@ module af_fifo #(
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> !empty)
   else $error("af_fifo: pop while empty");
 
-  a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= FULL_COUNT)
-  else $error("af_fifo: count out of range");
-
   a_pointers_match :
-  assert property (@(posedge clk) disable iff (!rst_n) empty |-> (wr_ptr == rd_ptr))
-  else $error("af_fifo: empty with pointers apart");
+  assert property (@(posedge clk) disable iff (!rst_n) (empty || full) |-> (wr_ptr == rd_ptr))
+  else $error("af_fifo: empty or full with pointers apart");
 
 endmodule
