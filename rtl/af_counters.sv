@@ -69,7 +69,8 @@ module af_counters
 
   // checks
   a_clear_wins :
-  assert property (@(posedge clk) disable iff (!rst_n) clear |=> (count[0] == '0) && (lat_count == '0))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear |=> (count == '0) && (lat_count == '0) && (lat_min == LAT_MIN_RESET))
   else $error("af_counters: clear did not take effect");
 
   a_min_max_order :
