@@ -169,9 +169,14 @@ module af_lane_lock
   assert property (@(posedge clk) disable iff (!rst_n) bad_count < LOSS_COUNT)
   else $error("af_lane_lock: invalid header count past the loss limit");
 
-  a_window_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) header_count < LOCK_COUNT)
-  else $error("af_lane_lock: header count past the window");
+  a_header_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      header_count < (block_lock ? WINDOW_COUNT : LOCK_COUNT))
+  else $error("af_lane_lock: header count past the window or the lock count");
+
+  a_no_wait_in_lock :
+  assert property (@(posedge clk) disable iff (!rst_n) block_lock |-> (wait_count == '0))
+  else $error("af_lane_lock: slip wait while locked");
 
   a_slip_wait :
   assert property (@(posedge clk) disable iff (!rst_n) rx_slip |-> (wait_count == WAIT_COUNT))
