@@ -102,33 +102,29 @@ module af_verdict
     end
   end
 
+  function automatic logic [FID_W-1:0] lowest_id(input logic [NUM_FIDS-1:0] ids);
+    lowest_id = '0;
+    for (int id = NUM_FIDS - 1; id >= 0; id--) begin
+      if (ids[id]) begin
+        lowest_id = FID_W'(unsigned'(id));
+      end
+    end
+  endfunction
+
   // A pass has no slack to the verdict bound, so a pass due now goes first. A verdict held back
   // from the previous cycle goes next, ahead of a fail due now, so that none waits more than one
   // cycle.
   always_comb begin
-    pick_valid = 1'b0;
-    pick_pass = 1'b0;
-    pick_id = '0;
-    for (int unsigned rank = 0; rank < NUM_FIDS; rank++) begin
-      if (fail_due[NUM_FIDS-1-rank]) begin
-        pick_valid = 1'b1;
-        pick_pass = 1'b0;
-        pick_id = FID_W'(NUM_FIDS - 1 - rank);
-      end
-    end
-    for (int unsigned rank = 0; rank < NUM_FIDS; rank++) begin
-      if (owed[NUM_FIDS-1-rank]) begin
-        pick_valid = 1'b1;
-        pick_pass = (state[NUM_FIDS-1-rank] == VS_PASS);
-        pick_id = FID_W'(NUM_FIDS - 1 - rank);
-      end
-    end
-    for (int unsigned rank = 0; rank < NUM_FIDS; rank++) begin
-      if (pass_due[NUM_FIDS-1-rank]) begin
-        pick_valid = 1'b1;
-        pick_pass = 1'b1;
-        pick_id = FID_W'(NUM_FIDS - 1 - rank);
-      end
+    pick_valid = (pass_due | owed | fail_due) != '0;
+    if (pass_due != '0) begin
+      pick_pass = 1'b1;
+      pick_id   = lowest_id(pass_due);
+    end else if (owed != '0) begin
+      pick_id   = lowest_id(owed);
+      pick_pass = (state[pick_id] == VS_PASS);
+    end else begin
+      pick_pass = 1'b0;
+      pick_id   = lowest_id(fail_due);
     end
   end
 
