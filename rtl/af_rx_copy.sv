@@ -13,10 +13,7 @@ module af_rx_copy
     parameter type events_t = af_pkg::af_events_t
 ) (
     input  logic                     clk,
-    // assertions are disabled by the synchronized reset
-    /* verilator lint_off SYNCASYNCNET */
     input  logic                     rst_n,
-    /* verilator lint_on SYNCASYNCNET */
     input  cfg_t                     cfg,
     input  pbeat_t                   pbeat,
     input  vbc_t                     vbc,
@@ -43,6 +40,7 @@ module af_rx_copy
   localparam int unsigned END_DEPTH = 4;
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned NEW_LINES = 2;
   localparam int unsigned WQ_DEPTH = 3;
   localparam int unsigned WQ_COUNT_W = $clog2(WQ_DEPTH + 1);
   localparam int unsigned ROOM_STEPS = 5;
@@ -169,7 +167,7 @@ module af_rx_copy
   logic [LINE_W-1:0] base_acc;
   logic [2*LINE_W-1:0] merged;
   logic [LINE_W-1:0] rem_data;
-  line_t [1:0] new_line;
+  line_t [NEW_LINES-1:0] new_line;
 
   // write queue to the line buffer
   line_t [WQ_DEPTH-1:0] wq;
@@ -224,8 +222,7 @@ module af_rx_copy
 
   assign unused_inputs = ^{cfg, pbeat.beat.err, pbeat.beat.stamp};
 
-  // align: frame bytes moved down to byte 0, other bytes zero; a frame's bytes start at its start
-  // index in its first beat and at byte 0 in every other
+  // frame bytes moved down to byte 0
   always_comb begin
     byte_count = '0;
     for (int unsigned index = 0; index < BEAT_BYTES; index++) begin
@@ -259,7 +256,7 @@ module af_rx_copy
     align_data <= LINE_W'(kept_bytes) >> (8 * first_byte);
   end
 
-  // verdicts; a new frame clears its ID's entry unless the verdict comes in the same cycle
+  // verdicts by frame ID, cleared when the ID opens a new frame
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       verdict_done <= '0;
@@ -305,8 +302,8 @@ module af_rx_copy
 
   // lines written this cycle, oldest first
   always_comb begin
-    line_valid[0] = old_flush || (take && full_line) || eof_flush;
-    line_valid[1] = (old_flush && take && full_line) || (take && full_line && eof_flush);
+    line_valid[0] = old_flush || full_line || eof_flush;
+    line_valid[1] = full_line && eof_flush;
     new_count = 2'(line_valid[0]) + 2'(line_valid[1]);
   end
 
@@ -455,7 +452,7 @@ module af_rx_copy
     end else begin
       new_line[0].data = rem_data;
     end
-    new_line[1].data = merge_flush ? merged[LINE_W-1:0] : rem_data;
+    new_line[1].data = rem_data;
   end
 
   // Write queue: one line a cycle to the buffer, in order. The buffer is written from the queue
@@ -469,7 +466,7 @@ module af_rx_copy
     for (int unsigned index = 0; index < WQ_DEPTH; index++) begin
       if (index < 32'(wq_kept)) begin
         wq_next[index] = wq_shift[index+1];
-      end else if (index - 32'(wq_kept) < 2) begin
+      end else if (index - 32'(wq_kept) < NEW_LINES) begin
         wq_next[index] = new_line[index-32'(wq_kept)];
       end else begin
         wq_next[index] = '0;
@@ -502,7 +499,7 @@ module af_rx_copy
       .rdata(ram_rdata)
   );
 
-  // verdict wait; a frame moves on once its verdict is known and its last line is written
+  // A frame waits here until its verdict is known and its last line is written.
   af_fifo #(
       .WIDTH($bits(ended_t)),
       .DEPTH(END_DEPTH)
@@ -704,6 +701,15 @@ module af_rx_copy
   assert property (@(posedge clk) disable iff (!rst_n)
       close_old && (state == FRAME_OPEN) |-> (align_close_fid == frame_fid))
   else $error("af_rx_copy: close names another frame than the open one");
+
+  // the new frame of a close beat has at most eight bytes, so the flush is the only line
+  a_flush_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) old_flush |-> !full_line)
+  else $error("af_rx_copy: old frame flushed with a full line of the new frame");
+
+  a_desc_length :
+  assert property (@(posedge clk) disable iff (!rst_n) !desc_empty |-> (desc_head.len != '0))
+  else $error("af_rx_copy: descriptor of an empty frame");
 
   a_close_no_end :
   assert property (@(posedge clk) disable iff (!rst_n) align_close |-> new_frame && !align_eof)
