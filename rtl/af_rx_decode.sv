@@ -45,19 +45,6 @@ module af_rx_decode
     CLASS_INVALID = 3'd4
   } block_class_e;
 
-  function automatic logic [3:0] terminate_bytes(input logic [7:0] block_type);
-    case (block_type)
-      BT_T1:   return 4'd1;
-      BT_T2:   return 4'd2;
-      BT_T3:   return 4'd3;
-      BT_T4:   return 4'd4;
-      BT_T5:   return 4'd5;
-      BT_T6:   return 4'd6;
-      BT_T7:   return 4'd7;
-      default: return 4'd0;
-    endcase
-  endfunction
-
   logic [SCRAMBLER_W-1:0] history;
   logic [SCRAMBLER_W-1:0] history_next;
   frame_state_e frame_state;
@@ -151,10 +138,44 @@ module af_rx_decode
           block_class[slot] = CLASS_START;
           start_lane[slot]  = LANE4_OFFSET;
         end
-        BT_T0, BT_T1, BT_T2, BT_T3, BT_T4, BT_T5, BT_T6, BT_T7: begin
+        BT_T0: begin
           block_class[slot] = CLASS_TERMINATE;
-          term_bytes[slot]  = terminate_bytes(block_type);
-          code_used         = {CODES{1'b1}} << (term_bytes[slot] + 1'b1);
+          term_bytes[slot] = 4'd0;
+          code_used = 8'b1111_1110;
+        end
+        BT_T1: begin
+          block_class[slot] = CLASS_TERMINATE;
+          term_bytes[slot] = 4'd1;
+          code_used = 8'b1111_1100;
+        end
+        BT_T2: begin
+          block_class[slot] = CLASS_TERMINATE;
+          term_bytes[slot] = 4'd2;
+          code_used = 8'b1111_1000;
+        end
+        BT_T3: begin
+          block_class[slot] = CLASS_TERMINATE;
+          term_bytes[slot] = 4'd3;
+          code_used = 8'b1111_0000;
+        end
+        BT_T4: begin
+          block_class[slot] = CLASS_TERMINATE;
+          term_bytes[slot] = 4'd4;
+          code_used = 8'b1110_0000;
+        end
+        BT_T5: begin
+          block_class[slot] = CLASS_TERMINATE;
+          term_bytes[slot] = 4'd5;
+          code_used = 8'b1100_0000;
+        end
+        BT_T6: begin
+          block_class[slot] = CLASS_TERMINATE;
+          term_bytes[slot] = 4'd6;
+          code_used = 8'b1000_0000;
+        end
+        BT_T7: begin
+          block_class[slot] = CLASS_TERMINATE;
+          term_bytes[slot]  = 4'd7;
         end
         default: begin
           block_class[slot] = CLASS_INVALID;
