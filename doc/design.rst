@@ -617,8 +617,9 @@ enable bit and for reset are in the interface document.
 RX copy
 -------
 
-The copy unit repacks each frame to 16-byte beats from byte 0 and holds the last beat until the
-frame's verdict arrives, which sets ``tuser[0]``. A frame is admitted at its first byte only if
+The copy unit repacks each frame to 16-byte lines from byte 0 and stores it whole. A frame is
+streamed to the host once it has ended, its last line is written and its verdict has arrived, and
+the verdict sets ``tuser[0]`` on its last beat. A frame is admitted at its first byte only if
 the buffer has room for ``MAX_FRAME`` bytes, so a copied frame is not cut for lack of room.
 
 A beat with ``close`` ends one frame and opens the next. The ended frame's last partial line is

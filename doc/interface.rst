@@ -238,7 +238,7 @@ Loss of signal
 ~~~~~~~~~~~~~~
 
 A used lane that holds block lock and sees no ``rx_valid`` for 64 cycles in a row loses block lock
-as if its headers had failed. ``RX_TIMEOUT`` and the lane's ``LOCK_LOSS`` count the event, and an
+as if its headers had failed, without a bit slip. ``RX_TIMEOUT`` and the lane's ``LOCK_LOSS`` count the event, and an
 open frame is closed with an error, so an order waiting on that frame is cancelled or killed and the
 transmit side is not held. The lane then looks for lock again from the next valid block.
 

@@ -44,6 +44,10 @@ Weaknesses
   skew. At these sizes no lane goes 40 blocks without a marker slot, so the start guard never holds
   an attempt back, and the proofs rely on the FIFO overflow to end an attempt that started lanes at
   markers of different rounds. The stamp rule is checked only in simulation.
+* The RX copy holds at most 64 frames that wait for the host. A frame that opens while 64 are held
+  is dropped and counted in ``COPY_DROP`` even when the buffer has room for ``MAX_FRAME`` bytes.
+  Because 64 frames of four lines fill the buffer, this happens only while some of the waiting
+  frames are shorter than 49 bytes.
 * The deskew's spare entries absorb a rate difference between lanes only for a while (about 80,000
   blocks per lane at 200 ppm), because the lanes of one link carry one rate. The lane models keep
   their ppm offsets within two blocks of each other, so long-term drift is not exercised.

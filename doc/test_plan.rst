@@ -96,7 +96,11 @@ The deskew's no-loss invariant is proved by induction, without a depth bound, at
 3 (``formal-deskew``), together with its read-out rule and the rule that alignment holds while
 every lane stays locked and no FIFO overflows. Covers show alignment, a read-out past a marker
 round in mid-stream and a realignment after lock loss. The deskew has its own testbench
-(``test-deskew-directed`` and ``-random-1`` to ``-3``).
+(``test-deskew-directed`` and ``-random-1`` to ``-3``). ``test-amlock-directed`` drives one
+marker lock unit with the blocks of PCS lane 2 at an ``AM_INTERVAL`` of 31. It checks lock on the
+second marker, a BIP3 error from one flipped bit, three misses that keep lock, the fourth that
+drops it, a damaged confirming marker that restarts the search, block lock loss without a count,
+and ``AM_INTERVAL`` rewritten from 31 to 15 while locked.
 
 Cover points
 ------------

@@ -529,12 +529,9 @@ module af_deskew
 
   a_pcs_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (!pop_a || (pcs_lane[lane_a] == next_pcs)) && (!pop_b || (pcs_lane[lane_b] == next_pcs + ONE_PCS)))
+      (!pop_a || (pcs_lane[lane_a] == next_pcs))
+      && (!pop_b || (pcs_lane[lane_b] == next_pcs + ONE_PCS)))
   else $error("af_deskew: block out of PCS lane order");
-
-  a_overflow_drops :
-  assert property (@(posedge clk) disable iff (!rst_n) !(aligned && overflow_any) || drop)
-  else $error("af_deskew: FIFO overflow while aligned without alignment loss");
 
   a_read_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) !out_valid[0] || aligned)

@@ -220,7 +220,7 @@ module af_rx_copy
   logic drop_event;
   logic unused_inputs;
 
-  assign unused_inputs = ^{cfg, pbeat.beat.err, pbeat.beat.stamp};
+  assign unused_inputs = ^{pbeat.beat.err, pbeat.beat.stamp};
 
   // frame bytes moved down to byte 0
   always_comb begin

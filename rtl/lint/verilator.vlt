@@ -15,6 +15,9 @@ lint_off -rule UNUSEDSIGNAL -file "*/af_order_queue.sv" -match "Bits of signal a
 // The trigger table reads only the margin and the template descriptors' enable and length
 lint_off -rule UNUSEDSIGNAL -file "*/af_trigger_table.sv" -match "Bits of signal are not used: 'cfg'*"
 
+// The RX copy reads only the maximum frame length of the configuration
+lint_off -rule UNUSEDSIGNAL -file "*/af_rx_copy.sv" -match "Bits of signal are not used: 'cfg'*"
+
 // The host buffer reads only the enable and the cap of the configuration
 lint_off -rule UNUSEDSIGNAL -file "*/af_host_tx.sv" -match "Bits of signal are not used: 'cfg'*"
 
