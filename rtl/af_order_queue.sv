@@ -32,6 +32,7 @@ module af_order_queue
     output logic       [     QIDX_W-1:0]              head_idx,
     output logic                                      head_start_ok,
     output logic       [     QIDX_W-1:0]              fire_idx,
+    output logic                                      fire_pass,
     input  logic                                      order_start,
     input  logic                                      order_start_fire,
     input  logic                                      order_done,
@@ -115,6 +116,9 @@ module af_order_queue
       fire_state = VS_FAIL;
     end
   end
+
+  // A trigger frame that has already passed lets its order start at the fire, whatever the margin.
+  assign fire_pass = fire.valid && (fire_state == VS_PASS);
 
   always_comb begin
     fire_order.fid   = fire.fid;

@@ -365,6 +365,7 @@ module af_t2t_top
   logic [QIDX_W-1:0] head_idx;
   logic head_start_ok;
   logic [QIDX_W-1:0] fire_idx;
+  logic fire_pass;
   logic order_start;
   logic order_start_fire;
   logic order_done;
@@ -387,6 +388,7 @@ module af_t2t_top
       .head_idx        (head_idx),
       .head_start_ok   (head_start_ok),
       .fire_idx        (fire_idx),
+      .fire_pass       (fire_pass),
       .order_start     (order_start),
       .order_start_fire(order_start_fire),
       .order_done      (order_done),
@@ -415,6 +417,7 @@ module af_t2t_top
       .head_idx        (head_idx),
       .head_start_ok   (head_start_ok),
       .fire_idx        (fire_idx),
+      .fire_pass       (fire_pass),
       .order_start     (order_start),
       .order_start_fire(order_start_fire),
       .fast_start      (fast_start),

@@ -32,6 +32,7 @@ module af_tx_framer
     input  logic      [  QIDX_W-1:0]       head_idx,
     input  logic                           head_start_ok,
     input  logic      [  QIDX_W-1:0]       fire_idx,
+    input  logic                           fire_pass,
     output logic                           order_start,
     output logic                           order_start_fire,
     output logic                           fast_start,
@@ -226,6 +227,7 @@ module af_tx_framer
   logic idle;
   logic free;
   logic pre_line_ready;
+  logic fire_start_ok;
   logic fast_ok;
   logic late_keep;
   logic pre_late;
@@ -251,8 +253,10 @@ module af_tx_framer
   assign stream_clear = stream_idle && !gap_pending;
 
   // A fast start needs an empty stream, which covers the previous frame's idle gap, and the
-  // pre-read line 0 of the fired template at the head of the line FIFO.
-  assign fast_ok = idle && stream_clear && pre_line_ready && fire.valid && fire.start_ok
+  // pre-read line 0 of the fired template at the head of the line FIFO. The order may start by the
+  // margin rule or because its trigger frame passed before the fire.
+  assign fire_start_ok = fire.start_ok || fire_pass;
+  assign fast_ok = idle && stream_clear && pre_line_ready && fire.valid && fire_start_ok
                 && (fire.tmpl == pre_tmpl_q) && cfg.enable && !head_valid;
 
   // In 40GBASE-R the margin usually defers a fired order, and the queue starts it a cycle or two
@@ -260,7 +264,7 @@ module af_tx_framer
   // of the queue, so it still starts from them with its start block sent by the output stage. The
   // fire register holds the order's fields and stamp until a new fire comes, and a new fire drops
   // the kept lines.
-  assign late_keep = wide && idle && stream_clear && pre_line_ready && fire.valid && !fire.start_ok
+  assign late_keep = wide && idle && stream_clear && pre_line_ready && fire.valid && !fire_start_ok
                   && (fire.tmpl == pre_tmpl_q) && cfg.enable && !head_valid;
   assign pre_late = (pre_phase_q == PRE_LATE);
   assign late_hold = pre_late && head_valid && !head_start_ok && !fire.valid;
