@@ -404,6 +404,8 @@ module af_t2t_top
   af_txblk_t commit_blk[SLOTS];
   logic [TAKE_W-1:0] commit_blk_take;
   logic fast_start;
+  logic fast_data_next;
+  logic fast_full_rate;
   logic frame_open;
 
   af_tx_framer u_tx_framer (
@@ -421,6 +423,8 @@ module af_t2t_top
       .order_start     (order_start),
       .order_start_fire(order_start_fire),
       .fast_start      (fast_start),
+      .fast_data_next  (fast_data_next),
+      .fast_full_rate  (fast_full_rate),
       .frame_open      (frame_open),
       .ip_id           (ip_id),
       .ip_id_inc       (ip_id_inc),
@@ -454,20 +458,22 @@ module af_t2t_top
   );
 
   af_tx_lanes u_tx_lanes (
-      .clk       (clk),
-      .rst_n     (rst_sync_n),
-      .cfg       (cfg),
-      .stamp     (stamp),
-      .fire      (fire),
-      .fast_start(fast_start),
-      .frame_open(frame_open),
-      .blk       (commit_blk),
-      .blk_take  (commit_blk_take),
-      .tx_ready  (tx_ready),
-      .tx_block  (tx_block),
-      .tx_valid  (tx_valid),
-      .lat_valid (lat_valid),
-      .lat_cycles(lat_cycles)
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .cfg           (cfg),
+      .stamp         (stamp),
+      .fire          (fire),
+      .fast_start    (fast_start),
+      .fast_data_next(fast_data_next),
+      .fast_full_rate(fast_full_rate),
+      .frame_open    (frame_open),
+      .blk           (commit_blk),
+      .blk_take      (commit_blk_take),
+      .tx_ready      (tx_ready),
+      .tx_block      (tx_block),
+      .tx_valid      (tx_valid),
+      .lat_valid     (lat_valid),
+      .lat_cycles    (lat_cycles)
   );
 
   // RX copy

@@ -36,6 +36,8 @@ module af_tx_framer
     output logic                           order_start,
     output logic                           order_start_fire,
     output logic                           fast_start,
+    output logic                           fast_data_next,
+    output logic                           fast_full_rate,
     output logic                           frame_open,
     input  logic      [        15:0]       ip_id,
     output logic                           ip_id_inc,
@@ -291,6 +293,12 @@ module af_tx_framer
   assign order_start_fire = fast_ok;
   assign order_start = head_go;
   assign ip_id_inc = fast_ok || head_go;
+
+  // A fast start patches line 0 in its own cycle into an empty stream, so its first two data
+  // blocks are offered in the next cycle. A frame of whole lines then goes on at two blocks per
+  // cycle to its terminate block. The output stage counts on both in 40GBASE-R.
+  assign fast_data_next = wide;
+  assign fast_full_rate = wide && (pre_desc_q.length[BYTE_W-1:0] == '0);
 
   always_comb begin
     tmpl_seq_inc = '0;
@@ -844,6 +852,31 @@ module af_tx_framer
   assert property (@(posedge clk) disable iff (!rst_n)
     chk_open_q && (stream_lasts != '0) && !blk[0].last |-> blk[1].valid)
   else $error("af_tx_framer: frame end in the stream but slot 1 empty");
+
+  // A full-rate frame writes two blocks in every cycle from its fast start to its tail, unless the
+  // stream is full.
+  logic chk_full_q;
+  logic chk_full;
+
+  assign chk_full = (pre_go && fast_full_rate) || chk_full_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_full_q <= 1'b0;
+    end else begin
+      chk_full_q <= chk_full && !tail_go;
+    end
+  end
+
+  a_full_rate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    chk_full |-> (patch_go && (line_blocks == 2'd2)) || tail_go || !room_two)
+  else $error("af_tx_framer: full-rate frame wrote fewer than two blocks in a cycle");
+
+  a_data_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fast_start && fast_data_next |-> patch_go && (line_blocks == 2'd2))
+  else $error("af_tx_framer: fast start without its first two data blocks in the stream next");
 
   a_order_length :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -22,8 +22,10 @@ module af_tx_lanes
     input  logic    [STAMP_W-1:0]              stamp,
     input  fire_t                              fire,
     input  logic                               fast_start,
+    input  logic                               fast_data_next,
+    input  logic                               fast_full_rate,
     input  logic                               frame_open,
-    input  txblk_t                             blk       [SLOTS],
+    input  txblk_t                             blk           [SLOTS],
     output logic    [ TAKE_W-1:0]              blk_take,
     input  logic    [  LANES-1:0]              tx_ready,
     output logic    [  LANES-1:0][BLOCK_W-1:0] tx_block,
@@ -194,6 +196,8 @@ module af_tx_lanes
   logic [TAKE_W-1:0] wide_take;
   logic [TAKE_W-1:0] valid_count;
   logic wide_fast;
+  logic wide_fast_write;
+  logic start_inject;
   entry_t [SLOTS-1:0] stream_entry;
   entry_t start_entry;
   logic [COUNT_W-1:0] write_count;
@@ -226,7 +230,8 @@ module af_tx_lanes
   end
 
   assign wide_fast = !single_lane && fast_start;
-  assign blk_take  = single_lane ? TAKE_W'(single_take) : wide_take;
+  assign wide_fast_write = wide_fast && !start_inject;
+  assign blk_take = single_lane ? TAKE_W'(single_take) : wide_take;
 
   always_comb begin
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
@@ -244,7 +249,7 @@ module af_tx_lanes
   assign start_entry.last = 1'b0;
   assign start_entry.stamp = fire.stamp;
 
-  assign write_count = COUNT_W'(wide_take) + COUNT_W'(wide_fast);
+  assign write_count = COUNT_W'(wide_take) + COUNT_W'(wide_fast_write);
 
   // Write slot of every entry. fast_start settles late, so it only gates the start slot at the
   // last step into the FIFO and the head registers.
@@ -260,7 +265,7 @@ module af_tx_lanes
 
   always_ff @(posedge clk) begin
     for (int unsigned index = 0; index < FIFO_DEPTH; index++) begin
-      if (wide_fast && start_slot[index]) begin
+      if (wide_fast_write && start_slot[index]) begin
         fifo_mem[index] <= start_entry;
       end else if (stream_hit[index]) begin
         fifo_mem[index] <= stream_entry[stream_pick[index]];
@@ -294,7 +299,7 @@ module af_tx_lanes
       for (int unsigned index = 0; index < LANES; index++) begin
         logic [PTR_W-1:0] entry_ptr;
         entry_ptr = head_ptr + PTR_W'(index);
-        if (wide_fast && start_slot[entry_ptr]) begin
+        if (wide_fast_write && start_slot[entry_ptr]) begin
           head_q[index] <= start_entry;
         end else if (stream_hit[entry_ptr]) begin
           head_q[index] <= stream_entry[stream_pick[entry_ptr]];
@@ -305,11 +310,37 @@ module af_tx_lanes
     end
   end
 
+  // Lead of a fast start. The framer puts the first two data blocks of a fast-path frame into the
+  // stream in the cycle after the fast start, and we take both when the FIFO has room for them. In
+  // that cycle's round they stand in for the lead in two cases, so the start block goes out a round
+  // earlier. Either the framer writes the frame at two blocks per cycle to its end, or the next
+  // round is a marker round, which gives the framer the two cycles the lead stands for.
+  logic fast_taken;
+  logic fast_taken_q;
+  logic early_q;
+  logic marker_next_q;
+  logic lead_relaxed;
+
+  assign fast_taken = wide_fast_write && fast_data_next
+      && (fifo_count < COUNT_W'(FIFO_DEPTH - WRITES));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fast_taken_q <= 1'b0;
+      early_q <= 1'b0;
+    end else begin
+      fast_taken_q <= fast_taken;
+      early_q <= fast_taken && fast_full_rate;
+    end
+  end
+
+  assign lead_relaxed = early_q || (fast_taken_q && marker_next_q);
+
   // Next round from the FIFO head, position 0 first. Inside a frame every position takes the next
   // entry. Between frames a stream idle is sent as it is, and a start block in position k goes out
-  // only with 5 - k blocks of its frame behind it. That fills the round and leaves two blocks of
-  // lead, which the framer's single-block cycles near a frame's end can eat while rounds come two
-  // cycles apart.
+  // only with 5 - k blocks of its frame behind it, or 3 - k with the relaxed lead above. That fills
+  // the round and leaves two blocks of lead, which the framer's single-block cycles near a frame's
+  // end can eat while rounds come two cycles apart.
   //
   // Every position has one flag per state it can be reached in (between frames or in a frame, with
   // 0 to LANES entries used), and each step is a level of AND-OR gates. This keeps the entry count
@@ -351,7 +382,8 @@ module af_tx_lanes
         logic frame_take;
         logic idle_take;
         logic start_take;
-        lead = count_above[used+START_LEAD+LANES-1-pos];
+        lead = count_above[used+START_LEAD+LANES-1-pos]
+            || (lead_relaxed && count_above[used+LANES-1-pos]);
         frame_take = frame_at[pos][used] && count_above[used];
         idle_take = between_at[pos][used] && count_above[used] && !head_q[used].start;
         start_take = between_at[pos][used] && head_q[used].start && lead;
@@ -398,7 +430,9 @@ module af_tx_lanes
       for (int unsigned used = 0; used < LANES; used++) begin
         chosen = chosen | ({BLOCK_W{take_at[pos][used]}} & head_q[used].block);
       end
-      if (take_at[pos] == '0) begin
+      if ((pos == LANES - 1) && start_inject) begin
+        round_block[pos] = BLOCK_START;
+      end else if (take_at[pos] == '0) begin
         round_block[pos] = error_at[pos] ? BLOCK_ERROR : BLOCK_IDLE;
       end else begin
         round_block[pos] = chosen;
@@ -427,11 +461,20 @@ module af_tx_lanes
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      marker_due_q <= 1'b0;
+      marker_due_q  <= 1'b0;
+      marker_next_q <= 1'b0;
     end else begin
-      marker_due_q <= (rounds_q >= cfg.am.interval);
+      marker_due_q  <= (rounds_q >= cfg.am.interval);
+      marker_next_q <= ((INTERVAL_W + 1)'(rounds_q) + 1'b1 >= (INTERVAL_W + 1)'(cfg.am.interval));
     end
   end
+
+  // When the round after this one is a marker round, the next data round is four cycles away at
+  // least, as it would be after a start block sent two cycles later with its lead. So a fast start
+  // in such a round goes out at once, in the last position of a round that is otherwise idle, and
+  // is never written into the FIFO. Its first two data blocks reach the FIFO in the next cycle.
+  assign start_inject = round && marker_next_q && wide_fast && fast_data_next && !count_above[0]
+      && !in_frame_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -508,6 +551,7 @@ module af_tx_lanes
   // so the subtraction stays off the round selection. A round can hold two starts only around a
   // frame shorter than the round, and then the later start is reported.
   logic lat_load;
+  logic [STAMP_W-1:0] inject_latency;
   logic [LANES-1:0][STAMP_W-1:0] head_latency;
   logic [LANES-1:0] start_used;
 
@@ -532,7 +576,9 @@ module af_tx_lanes
     end
   end
 
-  assign lat_load = (request && lat_wanted) || (round && round_start && round_lat);
+  // A start sent at once belongs to the order in the fire register.
+  assign inject_latency = stamp + 1'b1 - fire.stamp;
+  assign lat_load = (request && lat_wanted) || start_inject || (round && round_start && round_lat);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -544,6 +590,8 @@ module af_tx_lanes
         lat_cycles <= lat_next;
       end else if (round && round_start && round_lat) begin
         lat_cycles <= round_latency;
+      end else if (start_inject) begin
+        lat_cycles <= inject_latency;
       end
     end
   end
@@ -553,7 +601,7 @@ module af_tx_lanes
     if (!rst_n) begin
       in_frame_q <= 1'b0;
     end else if (round) begin
-      in_frame_q <= round_in_frame;
+      in_frame_q <= round_in_frame || start_inject;
     end else if (send_start || (single_take && blk[0].start)) begin
       in_frame_q <= 1'b1;
     end else if (single_take && blk[0].last) begin
@@ -635,6 +683,19 @@ module af_tx_lanes
   a_mode_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) !$stable(mode_q) |-> $past(mode_quiet))
   else $error("af_tx_lanes: mode changed with a frame open or blocks waiting");
+
+  a_inject_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) start_inject |-> !round_start
+                                                         && (round_used == '0))
+  else $error("af_tx_lanes: start block sent at once in a round that takes FIFO entries");
+
+  a_early_take :
+  assert property (@(posedge clk) disable iff (!rst_n) fast_taken_q |-> (wide_take == TAKE_TWO))
+  else $error("af_tx_lanes: first two data blocks of a fast start not taken after it");
+
+  a_inject_take :
+  assert property (@(posedge clk) disable iff (!rst_n) start_inject |=> (wide_take == TAKE_TWO))
+  else $error("af_tx_lanes: first two data blocks of a start sent at once not taken after it");
 
   a_fast_once :
   assert property (@(posedge clk) disable iff (!rst_n) fast_start |-> !fast_pending_q)

@@ -52,6 +52,8 @@ module tb_tx_out;
   af_dp_cfg_t cfg;
   af_fire_t fire;
   logic fast_start;
+  logic fast_data_next;
+  logic fast_full_rate;
   logic frame_open;
   af_txblk_t src_blk[SLOTS];
   logic [TAKE_W-1:0] src_take;
@@ -81,20 +83,22 @@ module tb_tx_out;
   );
 
   af_tx_lanes u_tx_lanes (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .cfg       (cfg),
-      .stamp     (stamp),
-      .fire      (fire),
-      .fast_start(fast_start),
-      .frame_open(frame_open),
-      .blk       (commit_blk),
-      .blk_take  (commit_take),
-      .tx_ready  (tx_ready),
-      .tx_block  (tx_block),
-      .tx_valid  (tx_valid),
-      .lat_valid (lat_valid),
-      .lat_cycles(lat_cycles)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg),
+      .stamp         (stamp),
+      .fire          (fire),
+      .fast_start    (fast_start),
+      .fast_data_next(fast_data_next),
+      .fast_full_rate(fast_full_rate),
+      .frame_open    (frame_open),
+      .blk           (commit_blk),
+      .blk_take      (commit_take),
+      .tx_ready      (tx_ready),
+      .tx_block      (tx_block),
+      .tx_valid      (tx_valid),
+      .lat_valid     (lat_valid),
+      .lat_cycles    (lat_cycles)
   );
 
   int errors = 0;
@@ -237,6 +241,9 @@ module tb_tx_out;
       end
     end
     fast_start = fast_start_q;
+    // a fast frame in the stream from the next cycle on comes two blocks per cycle to its end
+    fast_data_next = (fast_delay_q == 0);
+    fast_full_rate = (fast_delay_q == 0);
     frame_open = fast_start_q || fast_waiting_q || (stream_frame_blocks != 0);
   end
 
