@@ -365,6 +365,7 @@ module af_t2t_top
   logic [QIDX_W-1:0] head_idx;
   logic head_start_ok;
   logic [QIDX_W-1:0] fire_idx;
+  logic fire_pass;
   logic order_start;
   logic order_start_fire;
   logic order_done;
@@ -387,6 +388,7 @@ module af_t2t_top
       .head_idx        (head_idx),
       .head_start_ok   (head_start_ok),
       .fire_idx        (fire_idx),
+      .fire_pass       (fire_pass),
       .order_start     (order_start),
       .order_start_fire(order_start_fire),
       .order_done      (order_done),
@@ -402,6 +404,8 @@ module af_t2t_top
   af_txblk_t commit_blk[SLOTS];
   logic [TAKE_W-1:0] commit_blk_take;
   logic fast_start;
+  logic fast_data_next;
+  logic fast_full_rate;
   logic frame_open;
 
   af_tx_framer u_tx_framer (
@@ -415,9 +419,12 @@ module af_t2t_top
       .head_idx        (head_idx),
       .head_start_ok   (head_start_ok),
       .fire_idx        (fire_idx),
+      .fire_pass       (fire_pass),
       .order_start     (order_start),
       .order_start_fire(order_start_fire),
       .fast_start      (fast_start),
+      .fast_data_next  (fast_data_next),
+      .fast_full_rate  (fast_full_rate),
       .frame_open      (frame_open),
       .ip_id           (ip_id),
       .ip_id_inc       (ip_id_inc),
@@ -451,20 +458,22 @@ module af_t2t_top
   );
 
   af_tx_lanes u_tx_lanes (
-      .clk       (clk),
-      .rst_n     (rst_sync_n),
-      .cfg       (cfg),
-      .stamp     (stamp),
-      .fire      (fire),
-      .fast_start(fast_start),
-      .frame_open(frame_open),
-      .blk       (commit_blk),
-      .blk_take  (commit_blk_take),
-      .tx_ready  (tx_ready),
-      .tx_block  (tx_block),
-      .tx_valid  (tx_valid),
-      .lat_valid (lat_valid),
-      .lat_cycles(lat_cycles)
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .cfg           (cfg),
+      .stamp         (stamp),
+      .fire          (fire),
+      .fast_start    (fast_start),
+      .fast_data_next(fast_data_next),
+      .fast_full_rate(fast_full_rate),
+      .frame_open    (frame_open),
+      .blk           (commit_blk),
+      .blk_take      (commit_blk_take),
+      .tx_ready      (tx_ready),
+      .tx_block      (tx_block),
+      .tx_valid      (tx_valid),
+      .lat_valid     (lat_valid),
+      .lat_cycles    (lat_cycles)
   );
 
   // RX copy

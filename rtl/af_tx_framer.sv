@@ -32,9 +32,12 @@ module af_tx_framer
     input  logic      [  QIDX_W-1:0]       head_idx,
     input  logic                           head_start_ok,
     input  logic      [  QIDX_W-1:0]       fire_idx,
+    input  logic                           fire_pass,
     output logic                           order_start,
     output logic                           order_start_fire,
     output logic                           fast_start,
+    output logic                           fast_data_next,
+    output logic                           fast_full_rate,
     output logic                           frame_open,
     input  logic      [        15:0]       ip_id,
     output logic                           ip_id_inc,
@@ -226,6 +229,7 @@ module af_tx_framer
   logic idle;
   logic free;
   logic pre_line_ready;
+  logic fire_start_ok;
   logic fast_ok;
   logic late_keep;
   logic pre_late;
@@ -251,8 +255,10 @@ module af_tx_framer
   assign stream_clear = stream_idle && !gap_pending;
 
   // A fast start needs an empty stream, which covers the previous frame's idle gap, and the
-  // pre-read line 0 of the fired template at the head of the line FIFO.
-  assign fast_ok = idle && stream_clear && pre_line_ready && fire.valid && fire.start_ok
+  // pre-read line 0 of the fired template at the head of the line FIFO. The order may start by the
+  // margin rule or because its trigger frame passed before the fire.
+  assign fire_start_ok = fire.start_ok || fire_pass;
+  assign fast_ok = idle && stream_clear && pre_line_ready && fire.valid && fire_start_ok
                 && (fire.tmpl == pre_tmpl_q) && cfg.enable && !head_valid;
 
   // In 40GBASE-R the margin usually defers a fired order, and the queue starts it a cycle or two
@@ -260,7 +266,7 @@ module af_tx_framer
   // of the queue, so it still starts from them with its start block sent by the output stage. The
   // fire register holds the order's fields and stamp until a new fire comes, and a new fire drops
   // the kept lines.
-  assign late_keep = wide && idle && stream_clear && pre_line_ready && fire.valid && !fire.start_ok
+  assign late_keep = wide && idle && stream_clear && pre_line_ready && fire.valid && !fire_start_ok
                   && (fire.tmpl == pre_tmpl_q) && cfg.enable && !head_valid;
   assign pre_late = (pre_phase_q == PRE_LATE);
   assign late_hold = pre_late && head_valid && !head_start_ok && !fire.valid;
@@ -287,6 +293,12 @@ module af_tx_framer
   assign order_start_fire = fast_ok;
   assign order_start = head_go;
   assign ip_id_inc = fast_ok || head_go;
+
+  // A fast start patches line 0 in its own cycle into an empty stream, so its first two data
+  // blocks are offered in the next cycle. A frame of whole lines then goes on at two blocks per
+  // cycle to its terminate block. The output stage counts on both in 40GBASE-R.
+  assign fast_data_next = wide;
+  assign fast_full_rate = wide && (pre_desc_q.length[BYTE_W-1:0] == '0);
 
   always_comb begin
     tmpl_seq_inc = '0;
@@ -840,6 +852,31 @@ module af_tx_framer
   assert property (@(posedge clk) disable iff (!rst_n)
     chk_open_q && (stream_lasts != '0) && !blk[0].last |-> blk[1].valid)
   else $error("af_tx_framer: frame end in the stream but slot 1 empty");
+
+  // A full-rate frame writes two blocks in every cycle from its fast start to its tail, unless the
+  // stream is full.
+  logic chk_full_q;
+  logic chk_full;
+
+  assign chk_full = (pre_go && fast_full_rate) || chk_full_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_full_q <= 1'b0;
+    end else begin
+      chk_full_q <= chk_full && !tail_go;
+    end
+  end
+
+  a_full_rate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    chk_full |-> (patch_go && (line_blocks == 2'd2)) || tail_go || !room_two)
+  else $error("af_tx_framer: full-rate frame wrote fewer than two blocks in a cycle");
+
+  a_data_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fast_start && fast_data_next |-> patch_go && (line_blocks == 2'd2))
+  else $error("af_tx_framer: fast start without its first two data blocks in the stream next");
 
   a_order_length :
   assert property (@(posedge clk) disable iff (!rst_n)
