@@ -225,22 +225,30 @@ Cycle 0 is the cycle in which the block that completes the trigger fields is at 
      - 6--7
    * - Output stage takes /S/ on the next request round
      - 6--8
-     - 7--12
+     - 7--13
    * - Start block at ``tx_block``
      - at most 9 (25G: 7)
-     - at most 13
+     - at most 14 (13 without a TX marker round)
 
 The macro registers its own address, so the SRAM read and the compare share one cycle. The start
 block is a constant, and the fire register drives it straight into the output stage. The template
 RAM read starts from the compare stage, because the template index is in the table entry, so the
 first data beat is ready one cycle after the fire. The requirement is 16 cycles in every mode.
 
-In 40GBASE-R the start block is written into the output stage's block FIFO in the fire cycle and
-waits there for the two blocks of lead that the start rule asks for (see Transmit), which the
-framer delivers one and two cycles after the fire. Together with a TX marker round this can take
-two cycles more than the table's 13, and ``test-top-latency-fast-40g`` measures 10 to 15 cycles
-on orders that start at once. An order that the 40G margin defers starts in the cycle after its
-frame's pass from the lines the framer read for it at the fire.
+In 40GBASE-R the start block of a fast-path order normally waits in the output stage's block FIFO
+for the two blocks of lead that the start rule asks for (see Transmit). The framer's first two data
+blocks reach the FIFO one and two cycles after the fire, so the lead is there for the round two
+cycles after the fire. Two cases send the start block earlier. A frame of whole lines (a template
+length that is a multiple of 16) is written at two blocks per cycle to its end, so its start block
+can go out in the round one cycle after the fire. When the next round is a marker round, the start
+block goes out in the fire cycle's own round. The worst case is a round just before the fire
+followed by a marker round, which puts the start block at cycle 14. Without a TX marker round in
+the way the start block is at ``tx_block`` by cycle 13.
+
+An order whose trigger frame has already passed when it fires starts at once, because the start
+rule allows it. With the 40G margin this is the usual case for short templates, because the
+frame's pass often comes before the fire. An order still deferred at its fire starts in the cycle
+of its frame's pass from the lines the framer read for it at the fire.
 
 Frames and verdicts
 -------------------
@@ -449,7 +457,8 @@ Let *R* be the bytes of the trigger frame still to come through its FCS (from th
 against the prediction; zero once the frame has ended), *F* the order's bytes before its FCS
 (8 + ``LENGTH``), and *M* the margin register of the mode. The head of the queue starts when
 *R* + *M* <= *F* or its state is pass, and it holds the queue while it waits. The fire stage
-evaluates the rule too, so an order that fits starts at once. An order whose state becomes fail
+evaluates the rule too, with the trigger frame's state as the queue copies it, so an order that
+fits, or whose frame has already passed, starts at once. An order whose state becomes fail
 before it starts is dropped and counted in ``CANCEL``. Clearing ``ENABLE`` cancels every order that
 has not started.
 
@@ -550,7 +559,10 @@ own start block, one cycle after it is chosen at the earliest, and its first dat
 one cycle later. A fast-path order has two data blocks in the stream in the cycle after the fire
 and two more in the cycle after that. A fast start is taken only while the stream is empty and
 no idle of the gap is still owed, because the output stage inserts that start block itself and it
-must not overtake the blocks of an earlier frame.
+must not overtake the blocks of an earlier frame. In 40GBASE-R the framer tells the output stage,
+with the fast start, that the first two data blocks follow in the next cycle (``fast_data_next``)
+and whether the frame is made of whole lines and so comes at two blocks per cycle to its terminate
+block (``fast_full_rate``).
 
 In 40GBASE-R the FCS and terminate blocks go in the cycle after the frame's last line. When the
 last line holds fewer than eight bytes, the line before it writes its second block one cycle late,
@@ -562,8 +574,8 @@ block. The next frame can be chosen in the cycle the FCS and terminate go in, so
 follows the gap's last idle at once, and back-to-back frames of 60 bytes keep up with the line
 rate. Host frames follow each other like orders.
 
-The 40GBASE-R margin usually defers an order at its fire, and the queue then starts it a cycle
-or two later, once its trigger frame has passed. For that case the framer keeps the pre-read lines
+The 40GBASE-R margin defers an order at its fire unless its frame has already passed, and the
+queue then starts it a cycle or two later, once its trigger frame has passed. For that case the framer keeps the pre-read lines
 0 and 1 while the fired order waits at the head of the queue and no new fire comes. When the queue
 starts it, the order starts from them as on the fast path: ``fast_start`` is raised in that cycle,
 the output stage sends the start block with the stamp still held in the fire register, and two
@@ -763,6 +775,18 @@ covers the framer's cycles that write a single block near a frame's end (a part-
 and the FCS and terminate blocks) while rounds come two cycles apart, so inside a frame every round
 finds its four blocks ready and a frame is never broken by an idle at any lane rate. If the blocks
 are not there, the start takes a later position with idles before it, or the next round.
+
+A fast-path start block can go out with less lead, because the framer's timing after a fast start
+is known. Its first two data blocks are taken in the cycle after the fast start, and in that
+cycle's round they count as the lead when the frame comes at two blocks per cycle to its end, or
+when the next round is a marker round. In the second case the marker round holds the next data
+round off by the two cycles that the lead stands for. For the same reason a fast start in a round
+whose successor is a marker round sends its start block at once, in position 3 of a round that is
+otherwise idle, and the start block is never written into the FIFO.
+
+For example, a 256-byte order fires in a cycle with no request, and the next round comes one cycle
+later. Its start block is alone in the FIFO, and its first two data blocks are being taken, so the
+round sends idle, idle, idle and the start, and the next round continues from the first data block.
 
 For example, if a queued order's start block reaches the FIFO head with three of its data blocks
 behind it, position 2 is the first that has its lead, so the round sends idle, idle, the start and

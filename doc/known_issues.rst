@@ -22,23 +22,16 @@ Missed targets and failing checks
   over 100 ps between runs and layout must decide. Every unit meets the clock between its own
   registers in ``make synth-units``. Layout has not been run.
 
-* ``test-top-latency-40g`` fails and is listed as an expected failure. It uses a 60-byte template
-  with the 40G reset margin of 128 bytes, so every one of its orders is deferred at its fire and
-  starts once its trigger frame has passed. A few of those orders meet a TX marker round and start
-  17 cycles after the completing block (seed 7: one of 240). The 16-cycle target applies to orders
-  that the start rule lets start at once, and ``test-top-latency-fast-40g`` measures those at 10 to
-  15 cycles. With other seeds that test reaches exactly 16, so the 40G margin to the target is
-  thin.
-
 Weaknesses
 ----------
 
 * The decoder gives a beat the stamp of slot 1 when slot 1 is valid, so in 40GBASE-R the latency
   registers can read low when a trigger completes in slot 0 of a two-block beat. The testbench
   measures the target from the ports and is not affected.
-* With the 40G reset margin every order from a template under 120 bytes is deferred at its fire.
-  The framer keeps the fired order's first lines for one cycle and starts it like a fast-path
-  order when its frame passes in that cycle, which keeps most deferred orders within the target.
+* In 40GBASE-R a start block can be at ``tx_block`` 14 cycles after its completing block when a TX
+  marker round follows the last round before the fire, one cycle over the budget of 13 in the
+  pipeline table of the design document. ``make latency-sweep-40g`` reaches 14 with some of its
+  seeds. The requirement of 16 cycles holds.
 * The deskew proofs (``formal-deskew``) run at FIFO depths of 2 and 3, with a marker every 4 or 8
   blocks and a skew of 1 or 2 blocks, not at the real 48 blocks, marker interval and 32 blocks of
   skew. At these sizes no lane goes 40 blocks without a marker slot, so the start guard never holds

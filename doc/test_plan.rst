@@ -27,8 +27,10 @@ Requirement targets
        every TX request phase, and the latency registers. In 40GBASE-R the count starts at the
        latest lane's block up to and including the completing one, with the completing block on
        each PCS lane, one lane 32 blocks late and TX marker rounds. The 60-byte template starts
-       every order at once at 10G and 25G. In 40GBASE-R the margin of 128 bytes defers every one
-       of its orders, so ``test-top-latency-40g`` measures deferred orders.
+       every order at once at 10G and 25G. In 40GBASE-R the margin of 128 bytes holds every one of
+       its orders at the fire unless the frame has already passed, which is the usual case, so
+       ``test-top-latency-40g`` measures orders that start at their fire on a passed frame, and
+       deferred ones.
    * - Latency of 16 cycles or fewer in 40GBASE-R for orders that start at once, TX idle
      - ``test-top-latency-fast-40g``
      - The same count with a 256-byte template and at most 132 bytes of the trigger frame after

@@ -30,6 +30,7 @@ module af_kill_formal
     output logic                             head_valid,
     output logic      [     QIDX_W-1:0]      head_idx,
     output logic                             head_start_ok,
+    output logic                             fire_passed,
     output logic      [     QIDX_W-1:0]      fire_idx,
     output logic      [QUEUE_DEPTH-1:0][1:0] qstate,
     output logic                             order_done,
@@ -86,6 +87,7 @@ module af_kill_formal
       .head_idx        (head_idx),
       .head_start_ok   (head_start_ok),
       .fire_idx        (fire_idx),
+      .fire_pass       (fire_passed),
       .order_start     (order_start),
       .order_start_fire(order_start_fire),
       .order_done      (order_done),
@@ -357,7 +359,8 @@ module af_kill_formal
 
   m_fast_start :
   assume property (@(posedge clk)
-      !rst_n || !order_start_fire || (fire.valid && fire.start_ok && cfg.enable && !head_valid));
+      !rst_n || !order_start_fire
+      || (fire.valid && (fire.start_ok || fire_passed) && cfg.enable && !head_valid));
 
   m_take :
   assume property (@(posedge clk) !rst_n || take_ok);

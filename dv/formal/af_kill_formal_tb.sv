@@ -30,6 +30,7 @@ module af_kill_formal_tb;
   logic head_valid;
   logic [QIDX_W-1:0] head_idx;
   logic head_start_ok;
+  logic fire_passed;
   logic [QIDX_W-1:0] fire_idx;
   logic [QUEUE_DEPTH-1:0][1:0] qstate;
   logic order_done;
@@ -53,6 +54,7 @@ module af_kill_formal_tb;
       .head_valid      (head_valid),
       .head_idx        (head_idx),
       .head_start_ok   (head_start_ok),
+      .fire_passed     (fire_passed),
       .fire_idx        (fire_idx),
       .qstate          (qstate),
       .order_done      (order_done),
@@ -202,7 +204,7 @@ module af_kill_formal_tb;
 
   assign framer_idle = (gen_q == GEN_IDLE) && (open_orders_q < 2);
   assign order_start = head_valid && head_start_ok && framer_idle && start_roll_q;
-  assign order_start_fire = !order_start && fire.valid && fire.start_ok && cfg.enable
+  assign order_start_fire = !order_start && fire.valid && (fire.start_ok || fire_passed) && cfg.enable
       && !head_valid && framer_idle && fast_roll_q;
 
   assign taken[0] = in_blk[0].valid && (out_take != '0);
