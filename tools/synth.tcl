@@ -6,7 +6,7 @@ proc fail {message} {
 }
 
 # arguments
-set options [dict create top "" out "" sdc "" rc "" reset "" threads 1 \
+set options [dict create top "" out "" sdc "" rc "" reset "" stages "" threads 1 \
   filelist {} exclude {} source {} lib {} lef {} dont_use {}]
 set repeated {filelist exclude source lib lef dont_use}
 if {[llength $argv] % 2} {
@@ -100,7 +100,12 @@ if {[dict get $options reset] ne ""} {
 read_rtl -top $top $sources
 read_sdc [dict get $options sdc]
 
-synthesize
+# The inner stages only guide the equivalence check and leave the netlist as it is.
+if {[dict get $options stages] ne ""} {
+  synthesize -stages [dict get $options stages]
+} else {
+  synthesize
+}
 
 # netlist and reports
 write_netlist $out/$top.v
