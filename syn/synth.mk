@@ -44,7 +44,7 @@ synth:
 	@$(synth_tool_check)
 	@$(synth_platform_check)
 	rm -rf $(SYNTH_BUILD)/$(TOP) && mkdir -p $(SYNTH_BUILD)/$(TOP)
-	$(call synth_run,$(TOP),$(TOP_F),,$(SYNTH_BUILD)/$(TOP),$(SYNTH_RESET)) \
+	$(call synth_run,$(TOP),$(TOP_F),,$(SYNTH_BUILD)/$(TOP),$(SYNTH_RESET),$(SYNTH_BUILD)/$(TOP)/stages) \
 		> $(SYNTH_BUILD)/$(TOP)/synth.log 2>&1 \
 		|| { tail -n 40 $(SYNTH_BUILD)/$(TOP)/synth.log; exit 1; }
 	@$(call synth_finish,$(SYNTH_BUILD)/$(TOP),$(TOP))
