@@ -13,8 +13,9 @@ eqv_space := $(subst ,, )
 
 # $(call eqv_job,TOP,LIBS,HINTS,WALL_S,THREADS): the job file on stdout, for a folder that holds
 # in/ref.v and in/net.v. An x of the reference (a read past the end of an array) may take any
-# value, because synthesis is free to pick one. Registers are matched freely and compared from
-# the reset on. Tap, fill and decap cells hold no logic and are dropped.
+# value, because synthesis is free to pick one. Registers are matched freely, so the rule against
+# pulses on clocks and clears is off: it wants the reset synchronizer paired, which free matching
+# does not do.
 eqv_job = printf '%s\n' \
 	"input_paths:" \
 	"  - ['in/ref.v', 'in/ref.v.boxes']" \
@@ -26,6 +27,7 @@ eqv_job = printf '%s\n' \
 	"golden_x: dont_care" \
 	"coarse_cells: true" \
 	"clock: ['clk']" \
+	"control_rule: off" \
 	$(if $(3),"hints: ['$(3)']") \
 	"report_json: 'report.json'" \
 	"log_file: 'eqcheck.log'" \
