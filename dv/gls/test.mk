@@ -56,6 +56,8 @@ gls-kill-smoke-40g: $(GLS_DEPS)
 
 # every run, then the table; a failed run is listed and fails the target at the end
 gls:
+	@$(MAKE) --no-print-directory gls-filelist NETLIST="$(NETLIST)"
+	@rm -f $(foreach test,$(GLS_TESTS),$(GLS_BUILD)/$(test)/wall_s)
 	@failed=; for test in $(GLS_TESTS); do \
 		$(MAKE) --no-print-directory gls-$$test NETLIST="$(NETLIST)" || failed="$$failed $$test"; \
 	done; \
