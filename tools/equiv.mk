@@ -34,8 +34,8 @@ eqv_job = printf '%s\n' \
 	"budget_wall_s: $(4)" \
 	"threads: $(5)"
 
-# the tool's closing lines
-eqv_summary = grep -E '^eqcheck:' $(1) | grep -v 'the search is at work' | tail -n 5
+# the verdict and what the tool found
+eqv_summary = grep -E 'Verdict|Found difference|diagnosis' $(1) | tail -n 5
 
 # $(call gls_run,TOP,FILELIST,SEED,EXTRA): a netlist with the cell models, in four states from X,
 # with specify paths and timing checks off
