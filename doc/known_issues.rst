@@ -41,6 +41,13 @@ Weaknesses
   is dropped and counted in ``COPY_DROP`` even when the buffer has room for ``MAX_FRAME`` bytes.
   Because 64 frames of four lines fill the buffer, this happens only while some of the waiting
   frames are shorter than 49 bytes.
+* The equivalence proofs let an x of the RTL take any value and do not look for glitches on clocks
+  and resets, because the tool's rule for them needs the reset synchronizer paired one to one and
+  the registers are matched freely.
+* The gate-level runs (``make gls``) are zero-delay and cover four smoke tests.
+* The RTL smoke latencies can differ by one cycle with the random start state, because the lane
+  model takes a slip from ``rx_slip``'s start value at the first clock edge in reset, before the
+  reset has cleared it. From X the RTL and the netlist agree.
 * The deskew's spare entries absorb a rate difference between lanes only for a while (about 80,000
   blocks per lane at 200 ppm), because the lanes of one link carry one rate. The lane models keep
   their ppm offsets within two blocks of each other, so long-term drift is not exercised.

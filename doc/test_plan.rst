@@ -104,6 +104,15 @@ second marker, a BIP3 error from one flipped bit, three misses that keep lock, t
 drops it, a damaged confirming marker that restarts the search, block lock loss without a count,
 and ``AM_INTERVAL`` rewritten from 31 to 15 while locked.
 
+Netlist checks
+--------------
+
+The netlists of synthesis and layout are proved equal to the RTL (``make eqcheck-synth``,
+``make eqcheck``), with the RAM macros compared at their pins. The routed netlist runs the smoke
+tests of each mode and the 40GBASE-R kill smoke test from X under the unchanged testbench and
+reference model (``make gls``), which shows that reset brings every state the design reads to a
+known value. These checks belong to a release and are not part of CI.
+
 Cover points
 ------------
 
