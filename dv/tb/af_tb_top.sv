@@ -193,6 +193,7 @@ module af_tb_top;
   bit [31:0] rdata_seen;
   int unsigned write_accepts;
   int unsigned write_responses;
+  bit write_unanswered;
   int unsigned read_accepts;
   int unsigned read_responses;
   longint unsigned write_accept_cycle;
@@ -496,6 +497,7 @@ module af_tb_top;
       end
       read_addr_pending.delete();
       write_wait_b = 0;
+      write_unanswered = 0;
       read_wait_r = 0;
       host_abort_seen = 0;
       copy_stalled = 0;
@@ -521,6 +523,8 @@ module af_tb_top;
     // register writes and reads
     if (!in_reset) begin
       if (write_wait_b && !s_axil_bvalid) fail("bvalid did not rise in the cycle after the write");
+      if (write_wait_b && s_axil_arready) fail("arready high in the cycle in which bvalid rises");
+      if (s_axil_bvalid && !write_unanswered) fail("bvalid without a write waiting for its response");
       // a write takes effect at the end of the cycle in which bvalid rises, so the model hears of it then
 `ifndef AF_TB_NO_MODEL
       if (write_wait_b) afm_reg_write(write_addr_held, write_data_held, write_strb_held);
@@ -530,6 +534,12 @@ module af_tb_top;
       if (s_axil_bvalid && s_axil_bready) begin
         bresp_seen = s_axil_bresp;
         write_responses++;
+        write_unanswered = 0;
+`ifndef AF_TB_NO_MODEL
+        if (afm_reg_write_check(write_addr_held, s_axil_bresp) != 0) begin
+          fail($sformatf("model rejects write response %0d to %h", s_axil_bresp, write_addr_held));
+        end
+`endif
       end
       if (s_axil_awvalid && s_axil_wvalid && (s_axil_awready != s_axil_wready)) begin
         fail("awready and wready differ");
@@ -539,6 +549,7 @@ module af_tb_top;
         write_data_held = s_axil_wdata;
         write_strb_held = s_axil_wstrb;
         write_wait_b = 1;
+        write_unanswered = 1;
         write_accepts++;
         write_accept_cycle = cycle;
       end
