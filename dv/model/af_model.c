@@ -986,6 +986,22 @@ static void decode(unsigned long long payload, unsigned sync)
   other_control();
 }
 
+/* STATUS lock fields and queue as the model held them, one entry per cycle. The interface gives
+   no delay from rx_block to STATUS, so a read may return any value of the last STATUS_WINDOW
+   cycles. */
+#define STATUS_HISTORY 64
+#define STATUS_WINDOW  16
+
+static struct {
+  unsigned long long cycle[STATUS_HISTORY];
+  unsigned status[STATUS_HISTORY], queue[STATUS_HISTORY], mode[STATUS_HISTORY];
+  unsigned next, count;
+  unsigned block_since[LANES], marker_since[LANES];
+  unsigned long long lane_blocks[LANES], rise_blocks[10];
+  unsigned last;
+  unsigned long long checks[AFM_CHECK_KINDS];
+} sh;
+
 static unsigned long long descramble(struct lane *ln, unsigned long long payload)
 {
   unsigned long long out = 0;
@@ -1003,6 +1019,8 @@ static void align_lost(unsigned long long found, int overflow);
 static void lose_lock(unsigned lane, int timeout)
 {
   struct lane *ln = &m.lanes[lane];
+  sh.block_since[lane] = 0;
+  sh.marker_since[lane] = 0;
   ln->locked = 0;
   ln->good = 0;
   ln->invalid = 0;
@@ -1315,6 +1333,7 @@ static void am_block(unsigned lane, unsigned long long payload, unsigned sync, u
   unsigned char parity = block_bip(payload, sync);
 
   if (!a->locked) {
+    sh.marker_since[lane]++;
     if (a->candidate < 0) {
       if (match >= 0) {
         a->candidate = match;
@@ -1344,6 +1363,7 @@ static void am_block(unsigned lane, unsigned long long payload, unsigned sync, u
       if (a->bip_check && marker_bip3(payload) != a->bip)
         count(AF_CNT_BIP(a->pcs));
     } else if (++a->misses == 4) {
+      sh.marker_since[lane] = 0;
       a->locked = 0;
       a->candidate = match;
       count(AF_CNT_AM_LOCK_LOSS);
@@ -1363,6 +1383,7 @@ static void reset_40g(void)
 {
   unsigned lane;
   memset(m.am, 0, sizeof m.am);
+  memset(sh.marker_since, 0, sizeof sh.marker_since);
   for (lane = 0; lane < LANES; lane++)
     m.am[lane].candidate = -1;
   m.align = ALIGN_IDLE;
@@ -1383,6 +1404,163 @@ unsigned afm_status(void)
   return status;
 }
 
+/* lock fields with LINK_UP as the mode defines it */
+static unsigned status_lock(void)
+{
+  unsigned status = afm_status();
+  if (mode() == AF_MODE_40G) {
+    if ((status & 0x1FFu) == 0x1FFu)
+      status |= AF_STATUS_LINK_UP;
+  } else if (status & 1u) {
+    status |= AF_STATUS_LINK_UP;
+  }
+  return status;
+}
+
+/* the lane whose blocks time a lock field */
+static unsigned status_lane(unsigned bit)
+{
+  return bit < 8 ? bit % 4 : 0;
+}
+
+static void status_record(void)
+{
+  unsigned i = sh.next, now = status_lock(), bit;
+  for (bit = 0; bit < 10; bit++)
+    if (now & ~sh.last & 1u << bit)
+      sh.rise_blocks[bit] = sh.lane_blocks[status_lane(bit)];
+  sh.last = now;
+  sh.cycle[i] = m.cycle;
+  sh.status[i] = now;
+  sh.queue[i] = unresolved_orders(-1);
+  sh.mode[i] = mode();
+  sh.next = (i + 1) % STATUS_HISTORY;
+  if (sh.count < STATUS_HISTORY)
+    sh.count++;
+}
+
+/* Whether a lock field the model has held at zero through the window may read one: a lane
+   still looking for lock can gain it some blocks before the model, which times slips from the
+   failing header, but never before the blocks that lock needs have arrived since the loss. */
+static int status_early(unsigned bit, unsigned data, unsigned held_mode)
+{
+  unsigned lane;
+  if (bit < 4) {
+    lane = bit;
+    return (lane == 0 || held_mode == AF_MODE_40G) && sh.block_since[lane] >= 64;
+  }
+  if (bit < 8) {
+    lane = bit - 4;
+    return held_mode == AF_MODE_40G && sh.marker_since[lane] + 72 >= m.am_interval + 1;
+  }
+  /* ALIGNED and LINK_UP follow the lock fields of the same read, which status_check ties them to */
+  return held_mode == AF_MODE_40G || (bit == 9 && (data & 1u));
+}
+
+/* Whether a lock field the model has held set through the window may still read zero. Where the
+   model gains block lock a few blocks early, the lane can miss the marker that the model took as
+   its candidate and gain marker lock one interval later, and alignment waits for the next marker
+   round after that. */
+static int status_late(unsigned bit, unsigned held_mode)
+{
+  unsigned long long since = sh.lane_blocks[status_lane(bit)] - sh.rise_blocks[bit];
+  unsigned long long interval = m.am_interval + 1ULL;
+  if (bit < 4 || held_mode != AF_MODE_40G)
+    return since < 128;
+  if (bit < 8)
+    return since < 2 * interval + 128;
+  return since < 3 * interval + 128;
+}
+
+/* STATUS lock fields and QUEUE_COUNT. The same read must obey the rules that hold at every
+   instant: marker lock only with block lock, ALIGNED only with every lane in both locks, LINK_UP
+   only with the lock the mode needs, no lock on the lanes 10GBASE-R and 25GBASE-R leave unused,
+   and at most eight orders. Against the model, a field that the model held at one value through
+   the window must read that value, except while a lane may have gained lock before the model,
+   and QUEUE_COUNT may not exceed the orders the model had waiting in the window. */
+static int status_check(unsigned data)
+{
+  unsigned block = data & AF_STATUS_BLOCK_LOCK_MASK;
+  unsigned marker = (data & AF_STATUS_AM_LOCK_MASK) >> AF_STATUS_AM_LOCK_SHIFT;
+  unsigned queue = (data & AF_STATUS_QUEUE_MASK) >> AF_STATUS_QUEUE_SHIFT;
+  unsigned held_mode = mode(), ones = status_lock(), zeros = ~ones, queue_most = unresolved_orders(-1);
+  unsigned modes = 1u << held_mode, bit, k, i;
+  int errors = 0;
+
+  sh.checks[AFM_CHECK_STATUS_READS]++;
+
+  /* rules of one instant */
+  if (queue > QUEUE_DEPTH) {
+    report("STATUS.QUEUE_COUNT is %u, more than the %u orders the queue holds", queue, QUEUE_DEPTH);
+    errors++;
+  }
+  if (marker & ~block) {
+    report("STATUS 0x%08x: AM_LOCK without BLOCK_LOCK on the same lane", data);
+    errors++;
+  }
+  if ((data & AF_STATUS_ALIGNED) && (block != 0xFu || marker != 0xFu)) {
+    report("STATUS 0x%08x: ALIGNED without block and marker lock on every lane", data);
+    errors++;
+  }
+
+  /* values of the window, newest first */
+  for (k = 0; k < sh.count; k++) {
+    i = (sh.next + STATUS_HISTORY - 1 - k) % STATUS_HISTORY;
+    if (sh.cycle[i] + STATUS_WINDOW < m.cycle)
+      break;
+    ones |= sh.status[i];
+    zeros |= ~sh.status[i];
+    modes |= 1u << sh.mode[i];
+    if (sh.queue[i] > queue_most)
+      queue_most = sh.queue[i];
+  }
+  /* the mode's own rules, once the block has held the mode through the window */
+  if (modes == 1u << held_mode) {
+    if (held_mode == AF_MODE_40G) {
+      if ((data & AF_STATUS_LINK_UP) && (data & 0x1FFu) != 0x1FFu) {
+        report("STATUS 0x%08x: LINK_UP in 40GBASE-R without every lane locked and aligned", data);
+        errors++;
+      }
+    } else {
+      if ((data & AF_STATUS_LINK_UP) && !(block & 1u)) {
+        report("STATUS 0x%08x: LINK_UP without block lock on lane 0", data);
+        errors++;
+      }
+      if ((block & 0xEu) || marker || (data & AF_STATUS_ALIGNED)) {
+        report("STATUS 0x%08x: lock on a lane that mode %u leaves unused", data, held_mode);
+        errors++;
+      }
+    }
+  }
+
+  /* against the model */
+  for (bit = 0; bit < 10; bit++) {
+    unsigned mask = 1u << bit, got = (data & mask) != 0;
+    if (got && !(ones & mask)) {
+      if (!status_early(bit, data, held_mode)) {
+        report("STATUS 0x%08x: bit %u is set, and the model has held it clear for %u cycles", data, bit,
+               STATUS_WINDOW);
+        errors++;
+      }
+    } else if (!got && !(zeros & mask) && !status_late(bit, held_mode)) {
+      report("STATUS 0x%08x: bit %u is clear, and the model has held it set for %u cycles", data, bit, STATUS_WINDOW);
+      errors++;
+    } else if ((got && !(zeros & mask)) || (!got && !(ones & mask))) {
+      sh.checks[AFM_CHECK_STATUS_EXACT]++;
+    }
+  }
+  if (queue > queue_most) {
+    report("STATUS.QUEUE_COUNT is %u, and the model had at most %u orders waiting", queue, queue_most);
+    errors++;
+  }
+  return errors;
+}
+
+unsigned afm_check_count(unsigned kind)
+{
+  return kind < AFM_CHECK_KINDS ? (unsigned)sh.checks[kind] : 0;
+}
+
 void afm_rx_block(unsigned lane, unsigned long long payload, unsigned sync, unsigned long long cycle)
 {
   struct lane *ln;
@@ -1400,6 +1578,9 @@ void afm_rx_block(unsigned lane, unsigned long long payload, unsigned sync, unsi
   if (lane >= LANES || (mode() != AF_MODE_40G && lane != 0))
     return;
   ln = &m.lanes[lane];
+  sh.lane_blocks[lane]++;
+  if (!ln->locked)
+    sh.block_since[lane]++;
   ln->gap = 0;
   ln->seen = 1;
   ln->last_cycle = cycle;
@@ -2422,6 +2603,7 @@ static void ctrl_write(unsigned data, unsigned strb)
     reset_40g();
     for (lane = 1; lane < LANES; lane++)
       memset(&m.lanes[lane], 0, sizeof m.lanes[lane]);
+    memset(sh.block_since + 1, 0, (LANES - 1) * sizeof *sh.block_since);
     m.mode_settle = 1;
     note(1, "mode %u", mode());
   }
@@ -2536,6 +2718,7 @@ static int mapped(unsigned addr)
 int afm_reg_write_check(unsigned addr, unsigned resp)
 {
   unsigned want = mapped(addr & 0xFFFCu) ? 0 : 2;
+  sh.checks[AFM_CHECK_WRITE_RESP]++;
   if (resp == want)
     return 0;
   report("write to 0x%04x answered response %u, expected %s", addr, resp, want ? "SLVERR" : "OKAY");
@@ -2592,7 +2775,7 @@ int afm_reg_read_check(unsigned addr, unsigned data, unsigned resp)
       report("STATUS.HOST_TX_SYNC is %u, expected %u", (data & AF_STATUS_HOST_TX_SYNC) != 0, m.host_sync);
       return 1;
     }
-    return 0;
+    return status_check(data) != 0;
   case AF_FLAGS:
     m.flags = (m.flags & ~m.flags_free) | (data & m.flags_free);
     return expect(addr, data, m.flags);
@@ -2828,6 +3011,7 @@ void afm_cycle(unsigned long long cycle)
   }
   if ((cycle & 63) == 0)
     expire_orders();
+  status_record();
 }
 
 static void release_lists(void)
@@ -2850,6 +3034,9 @@ void afm_reset(void)
 
   release_lists();
   memset(&m, 0, sizeof m);
+  memset(sh.status, 0, sizeof sh.status);
+  sh.next = sh.count = sh.last = 0;
+  memset(sh.block_since, 0, sizeof sh.block_since);
   m.verbose = verbose;
   m.errors = errors;
   m.cycle = cycle;

@@ -64,6 +64,11 @@ unsigned afm_status(void);
 enum { AFM_BEAT_CLOSE_SOF_8, AFM_BEAT_CLOSE_SOF_12, AFM_BEAT_SOF_EOF, AFM_BEAT_KINDS };
 unsigned afm_beat_count(unsigned kind);
 
+/* Checks made so far, for the testbench's summary: write responses, STATUS reads, and STATUS
+   lock fields compared with a value the model held through the read's window */
+enum { AFM_CHECK_WRITE_RESP, AFM_CHECK_STATUS_READS, AFM_CHECK_STATUS_EXACT, AFM_CHECK_KINDS };
+unsigned afm_check_count(unsigned kind);
+
 /* counters and results */
 unsigned afm_counter(unsigned index);
 int afm_counter_check(unsigned index, unsigned value);

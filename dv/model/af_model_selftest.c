@@ -187,8 +187,17 @@ static void reg_write(unsigned addr, unsigned data)
   afm_reg_write(addr, data, 0xF);
 }
 
+/* the lock fields of STATUS in 10GBASE-R as the model holds them */
+static unsigned status_lock(void)
+{
+  unsigned status = afm_status();
+  return status & 1u ? status | AF_STATUS_LINK_UP : status;
+}
+
 static void read_expect(unsigned addr, unsigned data, unsigned resp, const char *what)
 {
+  if (addr == AF_STATUS)
+    data |= status_lock();
   check(afm_reg_read_check(addr, data, resp) == 0, what);
 }
 
@@ -708,6 +717,14 @@ int main(void)
   read_expect(AF_TD_SEQ(2), 0x01020306, 0, "TD_SEQ advanced by both orders");
   reg_write(AF_TT_CMD, AF_TT_SET(0x00012345) | 1u << AF_TT_CMD_WAY_SHIFT | AF_TT_OP_READ << AF_TT_CMD_OP_SHIFT);
   read_expect(AF_STATUS, AF_STATUS_HOST_TX_SYNC, 0, "STATUS after table read");
+  check(afm_reg_read_check(AF_STATUS, AF_STATUS_HOST_TX_SYNC | status_lock() | 2u, 0) == 1,
+        "block lock on an unused lane is caught");
+  check(afm_reg_read_check(AF_STATUS, AF_STATUS_HOST_TX_SYNC | status_lock() | 1u << AF_STATUS_QUEUE_SHIFT, 0) == 1,
+        "QUEUE_COUNT with no order waiting is caught");
+  check(afm_reg_write_check(AF_CTRL, 2) == 1 && afm_reg_write_check(0x0038, 0) == 1,
+        "a wrong write response is caught");
+  /* two reports for the lane, one for the queue and two responses */
+  expected_errors += 5;
   read_expect(AF_TT_RDATA(2), 0x00012345, 0, "TT_RDATA instrument");
   read_expect(AF_TT_RARM, 0, 0, "fire cleared the arm");
 

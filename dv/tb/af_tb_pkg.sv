@@ -40,6 +40,7 @@ package af_tb_pkg;
   import "DPI-C" function int unsigned afm_status();
   import "DPI-C" function int unsigned afm_beat_count(input int unsigned kind);
   import "DPI-C" function int afm_reg_write_check(input int unsigned addr, input int unsigned resp);
+  import "DPI-C" function int unsigned afm_check_count(input int unsigned kind);
 `endif
 
   // register selectors, in the order of the list in af_tb_dpi.c

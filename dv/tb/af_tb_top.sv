@@ -1226,6 +1226,8 @@ module af_tb_top;
 `ifndef AF_TB_NO_MODEL
     if (afm_final() != 0) fail("model final check fails");
     $display("tb: model expected %0d orders, saw %0d", afm_orders_expected(), afm_orders_seen());
+    $display("tb: checked %0d write responses, %0d STATUS reads, %0d STATUS lock fields against a steady model value",
+             afm_check_count(0), afm_check_count(1), afm_check_count(2));
 `endif
     if (counter_value[tb_reg_const(9)] != orders_good) begin
       fail($sformatf("ORDER_GOOD %0d, good orders decoded %0d", counter_value[tb_reg_const(9)], orders_good));
