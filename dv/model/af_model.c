@@ -2267,17 +2267,14 @@ int afm_host_tx_end(unsigned abort_flag)
   if (length == 0)
     abort_flag = 1;
 
+  /* frames dropped by the reset rule or HOST_TX_EN count in neither HOST_ABORT nor HOST_OVER_CAP */
   if (!m.host_sync) {
     m.host_sync = 1;
     m.host_sync_cycle = m.cycle;
-    count_bool(AF_CNT_HOST_ABORT, 0, abort_flag);
-    count_bool(AF_CNT_HOST_OVER_CAP, 0, !abort_flag && length > m.host_tx_cap);
     note(1, "first host frame after reset dropped");
     return 0;
   }
   if (dropping) {
-    count_bool(AF_CNT_HOST_ABORT, 0, abort_flag);
-    count_bool(AF_CNT_HOST_OVER_CAP, 0, !abort_flag && length > m.host_tx_cap);
     note(1, "host frame dropped, HOST_TX_EN low");
     return 0;
   }

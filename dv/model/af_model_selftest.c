@@ -723,8 +723,9 @@ int main(void)
         "QUEUE_COUNT with no order waiting is caught");
   check(afm_reg_write_check(AF_CTRL, 2) == 1 && afm_reg_write_check(0x0038, 0) == 1,
         "a wrong write response is caught");
-  /* two reports for the lane, one for the queue and two responses */
-  expected_errors += 5;
+  check(afm_counter_check(AF_CNT_HOST_ABORT, 1) == 1, "the dummy frame after reset is not counted");
+  /* two reports for the lane, one for the queue, two responses and one counter */
+  expected_errors += 6;
   read_expect(AF_TT_RDATA(2), 0x00012345, 0, "TT_RDATA instrument");
   read_expect(AF_TT_RARM, 0, 0, "fire cleared the arm");
 
