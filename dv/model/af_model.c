@@ -873,7 +873,7 @@ static void invalid_block(const unsigned char *bytes, int control)
   note(2, "invalid %s block at cycle %llu, frame %s", control ? "control" : "sync header", m.block_cycle,
        m.rx_state == RX_FRAME ? "open" : "closed");
   if (control)
-    count_bool(AF_CNT_BLOCK_TYPE, enabled(), 1);
+    count(AF_CNT_BLOCK_TYPE);
   if (!enabled())
     return;
   if (m.rx_state == RX_PREAMBLE) {
@@ -1608,7 +1608,11 @@ void afm_rx_block(unsigned lane, unsigned long long payload, unsigned sync, unsi
       ln->slip_spare = 0;
       ln->good = 0;
       ln->invalid = 0;
-      count_maybe(AF_CNT_BLOCK_TYPE);
+      /* In 40GBASE-R no block is decoded before alignment. In the other modes the interface leaves
+         open whether the descrambler has run on the blocks before lock, so the first block decoded
+         may or may not read as an invalid type. */
+      if (mode() != AF_MODE_40G)
+        count_maybe(AF_CNT_BLOCK_TYPE);
       note(1, "lane %u block lock at cycle %llu", lane, cycle);
     }
     return;
@@ -2580,6 +2584,17 @@ static void counters_clear(void)
   m.seq_valid_prev = 0;
 }
 
+/* The blocks still on their way to the decoder when the mode changes are decoded in the new mode,
+   so the invalid types the model counted for them in the last few cycles become uncertain. */
+static void block_type_unsure(void)
+{
+  struct counter *c = &m.cnt[AF_CNT_BLOCK_TYPE];
+  unsigned i;
+  for (i = 0; i < EVENT_HISTORY && i < m.event_next; i++)
+    if (m.events[i].index == AF_CNT_BLOCK_TYPE && m.events[i].cycle + CLEAR_WINDOW >= m.cycle && c->lo > 0)
+      c->lo--;
+}
+
 static void ctrl_write(unsigned data, unsigned strb)
 {
   unsigned value = merge(m.ctrl, data, strb, 0xFu);
@@ -2601,6 +2616,7 @@ static void ctrl_write(unsigned data, unsigned strb)
     for (lane = 1; lane < LANES; lane++)
       memset(&m.lanes[lane], 0, sizeof m.lanes[lane]);
     memset(sh.block_since + 1, 0, (LANES - 1) * sizeof *sh.block_since);
+    block_type_unsure();
     m.mode_settle = 1;
     note(1, "mode %u", mode());
   }
