@@ -1175,12 +1175,17 @@ module af_tb_top;
   // wait for the lane, the queue and the TX side to go quiet
   task automatic drain(input int extra = 400);
     int unsigned status;
+    bit drained = 0;
     wait_lane_idle();
     repeat (extra) @(posedge clk);
-    for (int i = 0; i < 200; i++) begin
+    for (int i = 0; i < 200 && !drained; i++) begin
       reg_read(addr(R_STATUS), status);
-      if (status[23:20] == 0 && !tx_in_frame) break;
-      repeat (50) @(posedge clk);
+      drained = status[23:20] == 0 && !tx_in_frame;
+      if (!drained) repeat (50) @(posedge clk);
+    end
+    if (!drained) begin
+      fail($sformatf("not drained after 200 polls: QUEUE_COUNT %0d, TX %s", status[23:20],
+                     tx_in_frame ? "in a frame" : "idle"));
     end
     repeat (100) @(posedge clk);
   endtask
