@@ -1439,9 +1439,10 @@ static void status_record(void)
     sh.count++;
 }
 
-/* Whether a lock field the model has held at zero through the window may read one: a lane
-   still looking for lock can gain it some blocks before the model, which times slips from the
-   failing header, but never before the blocks that lock needs have arrived since the loss. */
+/* Whether a lock field the model has held at zero through the window may read one. A lane still
+   looking for lock can gain it some blocks before the model, which times slips from the failing
+   header, but never before the blocks that lock needs have arrived since the loss. Marker lock
+   allows 72 blocks more, the most by which block lock can lead the model's. */
 static int status_early(unsigned bit, unsigned data, unsigned held_mode)
 {
   unsigned lane;
