@@ -193,6 +193,7 @@ module af_tb_top;
   bit [31:0] rdata_seen;
   int unsigned write_accepts;
   int unsigned write_responses;
+  bit write_unanswered;
   int unsigned read_accepts;
   int unsigned read_responses;
   longint unsigned write_accept_cycle;
@@ -496,6 +497,7 @@ module af_tb_top;
       end
       read_addr_pending.delete();
       write_wait_b = 0;
+      write_unanswered = 0;
       read_wait_r = 0;
       host_abort_seen = 0;
       copy_stalled = 0;
@@ -521,6 +523,8 @@ module af_tb_top;
     // register writes and reads
     if (!in_reset) begin
       if (write_wait_b && !s_axil_bvalid) fail("bvalid did not rise in the cycle after the write");
+      if (write_wait_b && s_axil_arready) fail("arready high in the cycle in which bvalid rises");
+      if (s_axil_bvalid && !write_unanswered) fail("bvalid without a write waiting for its response");
       // a write takes effect at the end of the cycle in which bvalid rises, so the model hears of it then
 `ifndef AF_TB_NO_MODEL
       if (write_wait_b) afm_reg_write(write_addr_held, write_data_held, write_strb_held);
@@ -530,6 +534,12 @@ module af_tb_top;
       if (s_axil_bvalid && s_axil_bready) begin
         bresp_seen = s_axil_bresp;
         write_responses++;
+        write_unanswered = 0;
+`ifndef AF_TB_NO_MODEL
+        if (afm_reg_write_check(write_addr_held, s_axil_bresp) != 0) begin
+          fail($sformatf("model rejects write response %0d to %h", s_axil_bresp, write_addr_held));
+        end
+`endif
       end
       if (s_axil_awvalid && s_axil_wvalid && (s_axil_awready != s_axil_wready)) begin
         fail("awready and wready differ");
@@ -539,6 +549,7 @@ module af_tb_top;
         write_data_held = s_axil_wdata;
         write_strb_held = s_axil_wstrb;
         write_wait_b = 1;
+        write_unanswered = 1;
         write_accepts++;
         write_accept_cycle = cycle;
       end
@@ -1164,12 +1175,17 @@ module af_tb_top;
   // wait for the lane, the queue and the TX side to go quiet
   task automatic drain(input int extra = 400);
     int unsigned status;
+    bit drained = 0;
     wait_lane_idle();
     repeat (extra) @(posedge clk);
-    for (int i = 0; i < 200; i++) begin
+    for (int i = 0; i < 200 && !drained; i++) begin
       reg_read(addr(R_STATUS), status);
-      if (status[23:20] == 0 && !tx_in_frame) break;
-      repeat (50) @(posedge clk);
+      drained = status[23:20] == 0 && !tx_in_frame;
+      if (!drained) repeat (50) @(posedge clk);
+    end
+    if (!drained) begin
+      fail($sformatf("not drained after 200 polls: QUEUE_COUNT %0d, TX %s", status[23:20],
+                     tx_in_frame ? "in a frame" : "idle"));
     end
     repeat (100) @(posedge clk);
   endtask
@@ -1215,6 +1231,8 @@ module af_tb_top;
 `ifndef AF_TB_NO_MODEL
     if (afm_final() != 0) fail("model final check fails");
     $display("tb: model expected %0d orders, saw %0d", afm_orders_expected(), afm_orders_seen());
+    $display("tb: checked %0d write responses, %0d STATUS reads, %0d STATUS lock fields against a steady model value",
+             afm_check_count(0), afm_check_count(1), afm_check_count(2));
 `endif
     if (counter_value[tb_reg_const(9)] != orders_good) begin
       fail($sformatf("ORDER_GOOD %0d, good orders decoded %0d", counter_value[tb_reg_const(9)], orders_good));
