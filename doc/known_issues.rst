@@ -48,6 +48,16 @@ Weaknesses
 * The RTL smoke latencies can differ by one cycle with the random start state, because the lane
   model takes a slip from ``rx_slip``'s start value at the first clock edge in reset, before the
   reset has cleared it. From X the RTL and the netlist agree.
+* The STATUS check lets a lane gain block lock up to 128 blocks, marker lock up to two marker
+  intervals and alignment up to three after the model, and gain them earlier once the blocks that
+  lock needs have arrived, because the model does not see ``rx_slip``. Beyond that window
+  ``ALIGNED`` is checked only against the lock fields of the same read, so an ``ALIGNED`` that
+  stayed set after an overflow with every lane locked would not be caught.
+* ``QUEUE_COUNT`` is checked only from above and as zero once drained, because the interface does
+  not say when an order leaves the queue.
+* ``BLOCK_TYPE`` is still checked as a range of one per lane-0 lock in 10GBASE-R and 25GBASE-R,
+  one per mode change, and the invalid types counted in the 16 cycles before a mode change,
+  because the design document does not say whether the descrambler runs on blocks before lock.
 * The deskew's spare entries absorb a rate difference between lanes only for a while (about 80,000
   blocks per lane at 200 ppm), because the lanes of one link carry one rate. The lane models keep
   their ppm offsets within two blocks of each other, so long-term drift is not exercised.

@@ -104,6 +104,20 @@ second marker, a BIP3 error from one flipped bit, three misses that keep lock, t
 drops it, a damaged confirming marker that restarts the search, block lock loss without a count,
 and ``AM_INTERVAL`` rewritten from 31 to 15 while locked.
 
+Checks on every run
+-------------------
+
+Besides the scoreboard, the top-level testbench checks every write response and every STATUS
+read. A write must answer OKAY on a mapped address and SLVERR on an unmapped one. ``bvalid`` may
+rise only for an accepted write, and ``arready`` must be low in the cycle in which it rises. A
+STATUS read must obey the rules that hold at any instant: marker lock only with block lock,
+``ALIGNED`` only with every lane in both locks, ``LINK_UP`` only with the lock the mode needs, no
+lock on a lane the mode leaves unused, and a ``QUEUE_COUNT`` of 8 or less. Because the interface
+gives no delay from ``rx_block`` to STATUS, a lock field must read a value the model held in the
+last 16 cycles, with an allowance for lock acquisition, and ``QUEUE_COUNT`` may not exceed the
+orders the model had waiting. Each test ends by waiting for the queue to drain and fails if it
+does not.
+
 Netlist checks
 --------------
 
