@@ -512,6 +512,23 @@ task automatic test_latency();
   finish_test();
 endtask
 
+// The latency registers after each order, against the count from the ports. The trigger cycle of
+// the testbench is the latest arrival up to the completing block, which is the stamp that the
+// completing slot must carry, so the registers must match it exactly.
+task automatic check_latency_registers(input int id, input longint latency, input longint minimum,
+                                       input longint maximum, input int orders, inout int mismatches);
+  int unsigned data[4];
+  reg_read(addr(R_LAT_LAST), data[0]);
+  reg_read(addr(R_LAT_MIN), data[1]);
+  reg_read(addr(R_LAT_MAX), data[2]);
+  reg_read(addr(R_LAT_COUNT), data[3]);
+  if (data[0] != latency || data[1] != minimum || data[2] != maximum || data[3] != orders) begin
+    mismatches++;
+    fail($sformatf("latency registers after trigger %0d (PCS lane %0d): LAT_LAST %0d, LAT_MIN %0d, LAT_MAX %0d, LAT_COUNT %0d, measured %0d, %0d, %0d over %0d orders",
+                   id, triggers[id].done_lane, data[0], data[1], data[2], data[3], latency, minimum, maximum, orders));
+  end
+endtask
+
 //----------------------------------------------------------------------------------------------
 // 40GBASE-R latency: every TX request phase with the completing block on each PCS lane, the
 // latest lane the whole skew behind, and marker rounds due on TX
@@ -530,6 +547,7 @@ task automatic test_latency40();
   int marker_next = 0;
   bit marker_round;
   int histogram[32];
+  int register_mismatches = 0;
   string line = "";
 
   if (!$value$plusargs("FRAMES=%d", count)) count = 240;
@@ -569,6 +587,7 @@ task automatic test_latency40();
       fail($sformatf("latency %0d cycles over the target of 16 (trigger cycle %0d, completing block on PCS lane %0d, TX phase %0d, %s TX marker round)",
                      latency, triggers[id].done_cycle, triggers[id].done_lane, phase, marker_round ? "after a" : "no"));
     end
+    check_latency_registers(id, latency, minimum, maximum, i + 1, register_mismatches);
   end
   $display("tb: latency 40G over %0d orders: min %0d, max %0d cycles (target 16), %0d with a TX marker round before the start",
            count, minimum, maximum, marker_next);
@@ -577,6 +596,7 @@ task automatic test_latency40();
            phases[0], phases[1], phases[2], phases[3], lane_skew[0], lane_skew[1], lane_skew[2], lane_skew[3]);
   foreach (phases[l]) if (phases[l] != 3'b111) fail($sformatf("latency not measured at every TX phase with the completing block on PCS lane %0d", l));
   if (marker_next == 0) fail("no order had a TX marker round between its trigger and its start");
+  $display("tb: latency registers checked after each of %0d orders, %0d mismatches", count, register_mismatches);
   reg_read(addr(R_LAT_LAST), data);
   if (data != last) fail($sformatf("LAT_LAST %0d, measured %0d", data, last));
   reg_read(addr(R_LAT_MIN), data);
@@ -625,6 +645,7 @@ task automatic test_latency_fast40();
   bit marker_before;
   int histogram[32];
   int next_histogram[32];
+  int register_mismatches = 0;
   string line = "";
   string next_line = "";
   feed_frame frame;
@@ -719,6 +740,7 @@ task automatic test_latency_fast40();
                      latency, id, triggers[id].done_cycle, triggers[id].done_lane, rest, phase,
                      marker_before ? "a TX marker round just before the start" : marker_between ? "a TX marker round before the start" : "no TX marker round"));
     end
+    check_latency_registers(id, latency, minimum, maximum, i + 1, register_mismatches);
   end
 
   foreach (histogram[i]) if (histogram[i] != 0) line = {line, $sformatf(" %0d:%0d", i, histogram[i])};
@@ -732,6 +754,7 @@ task automatic test_latency_fast40();
   $display("tb: latency histogram with a TX marker round just before the start (cycles:orders)%s, TX phases per PCS lane %b %b %b %b",
            next_line, next_phases[0], next_phases[1], next_phases[2], next_phases[3]);
   $display("tb: bytes after the trigger fields %0d to %0d, margin %0d, F %0d", rest_least, rest_most, margin, ORDER_BYTES);
+  $display("tb: latency registers checked after each of %0d orders, %0d mismatches", count, register_mismatches);
   foreach (phases[l]) if (phases[l] != 3'b111) fail($sformatf("latency not measured at every TX phase with the completing block on PCS lane %0d", l));
   if (marker_next < count / 8) fail($sformatf("only %0d of %0d orders had a TX marker round just before the start", marker_next, count));
   if ((next_phases[0] | next_phases[1] | next_phases[2] | next_phases[3]) != 3'b111) begin

@@ -87,15 +87,28 @@ test-top-smoke-amreset-40g: $(TB_DEPS)
 test-top-regs-40g: $(TB_DEPS)
 	$(call tb_sim,regs-40g,regs,2,124,)
 
-# markers every 128 rounds, so that some triggers meet a TX marker round, and one lane 32 blocks late
+# Markers every 128 rounds, so that some triggers meet a TX marker round. The first run has one
+# lane 32 blocks late. Its blocks then set the stamp of every block read out, so both slots of a
+# beat always carry the same stamp, and the second run keeps the lanes in step to give the two
+# slots of a beat different stamps. Both runs go ahead whatever the first one gives.
+TB_LATENCY40 := $(call sim_plusarg,AM_INTERVAL=127)
+
 test-top-latency-40g: $(TB_DEPS)
-	$(call tb_sim,latency-40g,latency,2,7,$(call sim_plusarg,AM_INTERVAL=127) $(call sim_plusarg,MAX_SKEW=1))
+	result=0; \
+	( $(call tb_sim,latency-40g,latency,2,7,$(TB_LATENCY40) $(call sim_plusarg,MAX_SKEW=1)) ) || result=1; \
+	( $(call tb_sim,latency-step-40g,latency,2,17,$(TB_LATENCY40) $(call sim_plusarg,SKEW=0)) ) || result=1; \
+	exit $$result
 	$(call tb_pcap,latency-40g,200)
+	$(call tb_pcap,latency-step-40g,200)
 
 # The same lanes and markers with a 256-byte template, so that every order starts at once.
 test-top-latency-fast-40g: $(TB_DEPS)
-	$(call tb_sim,latency-fast-40g,latency-fast,2,8,$(call sim_plusarg,AM_INTERVAL=127) $(call sim_plusarg,MAX_SKEW=1))
+	result=0; \
+	( $(call tb_sim,latency-fast-40g,latency-fast,2,8,$(TB_LATENCY40) $(call sim_plusarg,MAX_SKEW=1)) ) || result=1; \
+	( $(call tb_sim,latency-fast-step-40g,latency-fast,2,18,$(TB_LATENCY40) $(call sim_plusarg,SKEW=0)) ) || result=1; \
+	exit $$result
 	$(call tb_pcap,latency-fast-40g,200)
+	$(call tb_pcap,latency-fast-step-40g,200)
 
 test-top-b2b-40g: $(TB_DEPS)
 	$(call tb_sim,b2b-40g,b2b,2,53,)
