@@ -512,6 +512,20 @@ task automatic test_latency();
   finish_test();
 endtask
 
+// With the lanes in step, LANE_STAGGER puts the lane of one PCS lane a cycle behind the other
+// three. With PCS lane 0 late the read-out often pairs a block with a later one, so triggers
+// complete in either slot of beats whose two slots carry different stamps.
+task automatic latency_lane_stagger();
+  int late;
+  if (!$value$plusargs("LANE_STAGGER=%d", late)) return;
+  @(posedge clk);
+  #0.1;
+  u_lane0.credit = (lane_order[0] == late) ? 0.5 - lane_rate : 0.5;
+  u_lane1.credit = (lane_order[1] == late) ? 0.5 - lane_rate : 0.5;
+  u_lane2.credit = (lane_order[2] == late) ? 0.5 - lane_rate : 0.5;
+  u_lane3.credit = (lane_order[3] == late) ? 0.5 - lane_rate : 0.5;
+endtask
+
 // The latency registers after each order, against the count from the ports. The trigger cycle of
 // the testbench is the latest arrival up to the completing block, which is the stamp that the
 // completing slot must carry, so the registers must match it exactly.
@@ -552,6 +566,7 @@ task automatic test_latency40();
 
   if (!$value$plusargs("FRAMES=%d", count)) count = 240;
   bring_up(60);
+  latency_lane_stagger();
   for (int i = 0; i < count; i++) arm(32'h3000 + i);
   for (int i = 0; i < count; i++) begin
     int phase = -1;
@@ -656,6 +671,7 @@ task automatic test_latency_fast40();
   end
   if (!$value$plusargs("FRAMES=%d", count)) count = 480;
   bring_up(TEMPLATE_LENGTH);
+  latency_lane_stagger();
   reg_read(addr(R_MARGIN_40G), margin);
   for (int i = 0; i < count; i++) arm(32'h3400 + i);
 

@@ -89,14 +89,15 @@ test-top-regs-40g: $(TB_DEPS)
 
 # Markers every 128 rounds, so that some triggers meet a TX marker round. The first run has one
 # lane 32 blocks late. Its blocks then set the stamp of every block read out, so both slots of a
-# beat always carry the same stamp, and the second run keeps the lanes in step to give the two
-# slots of a beat different stamps. Both runs go ahead whatever the first one gives.
+# beat always carry the same stamp. The second run keeps the lanes in step with PCS lane 0 a cycle
+# late, which gives the two slots of many beats different stamps. Both runs go ahead whatever the
+# first one gives.
 TB_LATENCY40 := $(call sim_plusarg,AM_INTERVAL=127)
 
 test-top-latency-40g: $(TB_DEPS)
 	result=0; \
 	( $(call tb_sim,latency-40g,latency,2,7,$(TB_LATENCY40) $(call sim_plusarg,MAX_SKEW=1)) ) || result=1; \
-	( $(call tb_sim,latency-step-40g,latency,2,17,$(TB_LATENCY40) $(call sim_plusarg,SKEW=0)) ) || result=1; \
+	( $(call tb_sim,latency-step-40g,latency,2,17,$(TB_LATENCY40) $(call sim_plusarg,SKEW=0) $(call sim_plusarg,LANE_STAGGER=0)) ) || result=1; \
 	exit $$result
 	$(call tb_pcap,latency-40g,200)
 	$(call tb_pcap,latency-step-40g,200)
@@ -105,7 +106,7 @@ test-top-latency-40g: $(TB_DEPS)
 test-top-latency-fast-40g: $(TB_DEPS)
 	result=0; \
 	( $(call tb_sim,latency-fast-40g,latency-fast,2,8,$(TB_LATENCY40) $(call sim_plusarg,MAX_SKEW=1)) ) || result=1; \
-	( $(call tb_sim,latency-fast-step-40g,latency-fast,2,18,$(TB_LATENCY40) $(call sim_plusarg,SKEW=0)) ) || result=1; \
+	( $(call tb_sim,latency-fast-step-40g,latency-fast,2,18,$(TB_LATENCY40) $(call sim_plusarg,SKEW=0) $(call sim_plusarg,LANE_STAGGER=0)) ) || result=1; \
 	exit $$result
 	$(call tb_pcap,latency-fast-40g,200)
 	$(call tb_pcap,latency-fast-step-40g,200)
