@@ -9,6 +9,7 @@ bind af_t2t_top af_cover_points u_cover_points (
     .lane_locked     (lane_locked),
     .lane_used       (lane_used),
     .walk            (walk),
+    .lookup          (lookup),
     .fire            (fire),
     .order_start     (order_start),
     .events          (events),

@@ -11,6 +11,7 @@ module af_cover_points
     input logic             [LANES-1:0] lane_locked,
     input logic             [LANES-1:0] lane_used,
     input af_walk_t                     walk,
+    input af_lookup_t                   lookup,
     input af_fire_t                     fire,
     input logic                         order_start,
     input af_event_counts_t             events,
@@ -145,6 +146,22 @@ module af_cover_points
 
   feed_two_messages :
   cover property (@(posedge clk) disable iff (!rst_n) walk.valid && walk.feed && (&walk.msg_valid));
+
+  // Trigger completion slot. The lookup carries the stamp of the slot that holds the last field
+  // byte, and the walk of the same cycle the stamps of both slots, so the slot is known only when
+  // they differ. A beat whose slots differ holds two blocks, because an empty slot takes the
+  // other's stamp.
+  logic slots_differ;
+
+  assign slots_differ = walk.valid && (walk.stamp[0] != walk.stamp[1]);
+
+  trigger_slot_0 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    lookup.valid && slots_differ && (lookup.stamp == walk.stamp[0]));
+
+  trigger_slot_1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    lookup.valid && slots_differ && (lookup.stamp == walk.stamp[1]));
 
   // table, queue and commit point
   lookup_hit :
