@@ -113,6 +113,7 @@ unsigned tb_reg_const(unsigned which)
   case 10: return AF_CNT_BIP(0);
   case 11: return AF_MARGIN_40G_RESET;
   case 12: return AF_AM_INTERVAL_RESET;
+  case 13: return AF_CNT_CANCEL;
   default: return 0xFFFFFFFFu;
   }
 }

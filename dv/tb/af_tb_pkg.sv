@@ -746,7 +746,10 @@ package af_tb_pkg;
       orders_killed++;
       triggers[id].killed = 1;
       if (!frame_is_bad(triggers[id].frame) && !allow_good_kill) begin
-        fail($sformatf("order for trigger %0d killed though frame %0d was good", id, triggers[id].frame));
+        fail($sformatf("order for trigger %0d killed though frame %0d was good (trigger cycle %0d, start cycle %0d, frame ended in cycle %0d, template %0d)",
+                       id, triggers[id].frame, triggers[id].done_cycle, start_cycle,
+                       frames.exists(triggers[id].frame) ? frames[triggers[id].frame].end_cycle : -1,
+                       entry_template.exists(instr) ? entry_template[instr] : -1));
       end
     end
 

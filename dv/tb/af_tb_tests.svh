@@ -1250,26 +1250,89 @@ endtask
 // noise on headers and payload
 //----------------------------------------------------------------------------------------------
 
+// Long noise frames carry a trigger near their start, one near their end, or both, and the first
+// trigger takes a template of 232 or 256 bytes seven times in eight. The speculation rule then
+// starts most first orders while their frame is still arriving, so a frame hit by noise anywhere
+// after its first trigger kills an order that is already on the wire.
+localparam int NOISE_SPECULATIVE_MIN = 50;
+
+function automatic feed_frame noise_long_frame(ref int unsigned pool[$], ref int unsigned big_pool[$],
+                                               ref int unsigned used[$]);
+  feed_frame frame = new_feed(2);
+  int target = 700 + $urandom_range(600, 0);
+  int length = 0;
+  int place = $urandom_range(3, 0);
+
+  if (place != 3) begin
+    if ($urandom_range(1, 0)) begin
+      int filler = 8 + $urandom_range(48, 0);
+      frame.add_filler(filler);
+      length += filler;
+    end
+    if (big_pool.size() > 4 && $urandom_range(7, 0) != 0) used.push_back(big_pool.pop_front());
+    else if (pool.size() > 8) used.push_back(pool.pop_front());
+    if (used.size() != 0) begin
+      frame.add_trigger(used[used.size()-1], 0, 50);
+      length += MSG_TRIGGER_LEN;
+    end
+  end
+  while (length < target - 130) begin
+    int filler = 8 + $urandom_range(120, 0);
+    frame.add_filler(filler);
+    length += filler;
+  end
+  if (place >= 2) begin
+    int unsigned instr;
+    bit found = 1;
+    if (used.size() == 0 && big_pool.size() > 4 && $urandom_range(7, 0) != 0) instr = big_pool.pop_front();
+    else if (pool.size() > 8) instr = pool.pop_front();
+    else found = 0;
+    if (found) begin
+      used.push_back(instr);
+      frame.add_trigger(instr, 0, 50);
+    end
+    if ($urandom_range(1, 0)) frame.add_filler(8 + $urandom_range(100, 0));
+  end
+  return frame;
+endfunction
+
 task automatic test_noise();
   real rate;
   int frame_count;
+  int long_count;
   int unsigned pool[$];
+  int unsigned big_pool[$];
   int unsigned rearm_instr[$];
   longint rearm_cycle[$];
+  bit rearm_big[$];
+  int unsigned used[$];
   feed_frame frame;
   int hit = 0;
   int triggered = 0;
   bit traffic_done = 0;
   int frame_id;
   int margin;
+  int unsigned cancelled;
+  int early_killed = 0;
+  int early_passed = 0;
+  int late_killed = 0;
+  int late_passed = 0;
+  int good_killed = 0;
 
   if (!$value$plusargs("ERROR_RATE=%f", rate)) rate = 1.0e-4;
   if (!$value$plusargs("FRAMES=%d", frame_count)) frame_count = 1500;
+  if (!$value$plusargs("LONG_FRAMES=%d", long_count)) long_count = 0;
   bring_up(60);
   load_template(1, 128);
+  load_template(2, 256);
+  load_template(3, 232);
   for (int i = 0; i < 48; i++) begin
     arm(32'h6000 + i, i % 2);
     pool.push_back(32'h6000 + i);
+  end
+  for (int i = 0; i < 32; i++) begin
+    arm(32'h6100 + i, 2 + i % 2);
+    big_pool.push_back(32'h6100 + i);
   end
   u_lane0.allow_lane4 = 0;
   tx_rate = lane_rate * (1.0 - 100.0e-6);
@@ -1300,6 +1363,7 @@ task automatic test_noise();
           frame.add_trigger(instr, 0, 50);
           rearm_instr.push_back(instr);
           rearm_cycle.push_back(cycle + 600);
+          rearm_big.push_back(0);
           triggered++;
           if ($urandom_range(1, 0)) frame.add_filler(8 + $urandom_range(40, 0));
         end
@@ -1307,14 +1371,32 @@ task automatic test_noise();
         frame_id = send_feed(frame);
         count_feed(frame);
       end
+
+      // A long frame keeps its instruments for 600 cycles and one more per byte, well past its end.
+      for (int n = 0; n < long_count; n++) begin
+        while (u_lane0.char_value.size() > 400) @(posedge clk);
+        used.delete();
+        frame = noise_long_frame(pool, big_pool, used);
+        frame_id = send_feed(frame);
+        count_feed(frame);
+        if (frame.bytes.size() > 1522) fail($sformatf("long noise frame %0d of %0d bytes is over MAX_FRAME", frame_id, frame.bytes.size()));
+        foreach (used[u]) begin
+          rearm_instr.push_back(used[u]);
+          rearm_cycle.push_back(cycle + 600 + frame.bytes.size());
+          rearm_big.push_back(used[u] >= 32'h6100);
+          triggered++;
+        end
+      end
       traffic_done = 1;
     end
     begin
       while (!traffic_done || rearm_instr.size() != 0) begin
         if (rearm_instr.size() != 0 && rearm_cycle[0] <= cycle) begin
           table_command(rearm_instr[0], OP_ARM);
-          pool.push_back(rearm_instr.pop_front());
+          if (rearm_big[0]) big_pool.push_back(rearm_instr.pop_front());
+          else pool.push_back(rearm_instr.pop_front());
           void'(rearm_cycle.pop_front());
+          void'(rearm_big.pop_front());
         end else begin
           @(posedge clk);
         end
@@ -1325,15 +1407,51 @@ task automatic test_noise();
   if (mode == 2) lanes_noise(0.0, 0.0, 0.01, 100.0, 0.0);
   u_lane0.header_error_rate = 0.0;
   u_lane0.payload_error_rate = 0.0;
+  drain();
+
+  // A pass is broadcast 4 cycles after the block that ends the frame is at rx_block (5 or 6 in
+  // 40GBASE-R), and a start block reaches tx_block a cycle after the start at the earliest. So an
+  // order whose start block left no later than 4 (40GBASE-R 5) cycles after that block was started
+  // before its verdict. Orders whose fields noise changed cannot be traced and are left out.
+  foreach (triggers[t]) begin
+    int f = triggers[t].frame;
+    bit early;
+    if (triggers[t].orders == 0) continue;
+    early = frames.exists(f) && frames[f].end_cycle >= 0
+            && triggers[t].start_cycle <= frames[f].end_cycle + ((mode == 2) ? 5 : 4);
+    if (triggers[t].killed && !frame_is_bad(f)) good_killed++;
+    else if (triggers[t].killed) begin
+      if (early) early_killed++;
+      else late_killed++;
+    end else if (early) begin
+      early_passed++;
+    end else begin
+      late_passed++;
+    end
+  end
+  reg_read(addr(R_COUNTER, tb_reg_const(13)), cancelled);
+
   foreach (frames[f]) if (frames[f].noise_hit) hit++;
   if (mode == 2) begin
     $display("tb: noise 40G: %0d line errors on four lanes, %0d markers hit", lane_errors(),
              u_lane0.markers_hit + u_lane1.markers_hit + u_lane2.markers_hit + u_lane3.markers_hit);
   end
-  $display("tb: noise %s at %g per block: %0d frames, %0d hit, %0d triggers, %0d header and %0d payload errors, %0d good and %0d killed orders",
-           mode_name(), rate, frame_count, hit, triggered, u_lane0.header_errors, u_lane0.payload_errors,
-           orders_good, orders_killed);
+  $display("tb: noise %s at %g per block: %0d frames (%0d long) in %0d cycles, %0d hit, %0d triggers, %0d header and %0d payload errors, %0d good and %0d killed orders",
+           mode_name(), rate, frame_count + long_count, long_count, cycle, hit, triggered, u_lane0.header_errors,
+           u_lane0.payload_errors, orders_good, orders_killed);
   $display("tb: noise: %0d killed orders carried fields changed by noise", noise_orders);
+  $display("tb: noise orders started before their verdict: %0d killed on hit frames, %0d passed; %0d cancelled (CANCEL)",
+           early_killed, early_passed, cancelled);
+  $display("tb: noise orders started later: %0d killed on hit frames, %0d passed; %0d killed on good frames",
+           late_killed, late_passed, good_killed);
+  if (long_count > 0 && early_killed < NOISE_SPECULATIVE_MIN) begin
+    fail($sformatf("only %0d orders started before their verdict and were killed, fewer than %0d", early_killed,
+                   NOISE_SPECULATIVE_MIN));
+  end
+  if (long_count > 0 && early_passed < NOISE_SPECULATIVE_MIN) begin
+    fail($sformatf("only %0d orders started before their verdict and passed, fewer than %0d", early_passed,
+                   NOISE_SPECULATIVE_MIN));
+  end
   finish_test();
 endtask
 
