@@ -115,7 +115,7 @@ test-top-b2b-40g: $(TB_DEPS)
 	$(call tb_sim,b2b-40g,b2b,2,53,)
 
 test-top-noise-40g: $(TB_DEPS)
-	$(call tb_sim,noise-40g,noise,2,67,$(TB_NOISE))
+	$(call tb_sim,noise-40g,noise,2,67,$(TB_NOISE) $(TB_NOISE_LONG_40G))
 	$(call tb_pcap,noise-40g,1000)
 
 test-top-noise-stress-40g: $(TB_DEPS)
@@ -188,15 +188,20 @@ test-top-b2b-10g: $(TB_DEPS)
 test-top-b2b-25g: $(TB_DEPS)
 	$(call tb_sim,b2b-25g,b2b,1,52,)
 
-TB_NOISE := $(call sim_plusarg,WATCHDOG=4000000) $(call sim_plusarg,FRAMES=12000)
+# Long frames with early and late triggers, enough in each mode for 50 orders started before their
+# verdict and killed on a frame hit by noise
+TB_NOISE := $(call sim_plusarg,WATCHDOG=6000000) $(call sim_plusarg,FRAMES=12000)
+TB_NOISE_LONG_10G := $(call sim_plusarg,LONG_FRAMES=6000)
+TB_NOISE_LONG_25G := $(call sim_plusarg,LONG_FRAMES=7000)
+TB_NOISE_LONG_40G := $(call sim_plusarg,LONG_FRAMES=10000)
 TB_STRESS := $(call sim_plusarg,WATCHDOG=2000000) $(call sim_plusarg,FRAMES=4000) $(call sim_plusarg,ERROR_RATE=1e-3)
 
 test-top-noise-10g: $(TB_DEPS)
-	$(call tb_sim,noise-10g,noise,0,61,$(TB_NOISE))
+	$(call tb_sim,noise-10g,noise,0,61,$(TB_NOISE) $(TB_NOISE_LONG_10G))
 	$(call tb_pcap,noise-10g,1000)
 
 test-top-noise-25g: $(TB_DEPS)
-	$(call tb_sim,noise-25g,noise,1,62,$(TB_NOISE))
+	$(call tb_sim,noise-25g,noise,1,62,$(TB_NOISE) $(TB_NOISE_LONG_25G))
 	$(call tb_pcap,noise-25g,1000)
 
 # ten times the target error rate, to hit more frames in the same time
@@ -287,3 +292,27 @@ tb-verilator: $(TB_LIB).so $(TB_MODEL_LIB)
 	  -f $(TB_FILELIST) --Mdir $(TB_VL_BUILD) -CFLAGS "-O0 -I$(abspath sw)" \
 	  -LDFLAGS "-lz $(abspath $(TB_MODEL_LIB)) -Wl,-rpath,$(abspath $(dir $(TB_MODEL_LIB)))" \
 	  $(abspath dv/tb/af_tb_dpi.c) -j 2 > $(TB_BUILD)/verilator.log 2>&1 || { tail -30 $(TB_BUILD)/verilator.log; exit 1; }
+
+# Latency sweep, outside CI: both 40G latency tests, each with its two lane setups, over
+# LATENCY_SWEEP_SEEDS. Every run goes ahead, and the target fails if any run fails. Give make -j
+# to run them in parallel.
+LATENCY_SWEEP_SEEDS ?= 201 202 203 204 205 206 207 208
+latency_sweep_lanes = $(if $(filter step,$(1)),$(call sim_plusarg,SKEW=0) $(call sim_plusarg,LANE_STAGGER=0),$(call sim_plusarg,MAX_SKEW=1))
+LATENCY_SWEEP_RUNS := $(foreach test,latency latency-fast,$(foreach lanes,skew step, \
+  $(foreach seed,$(LATENCY_SWEEP_SEEDS),$(test)-$(lanes)-$(seed))))
+
+define latency_sweep_rule
+latency-sweep-run-$(1)-$(2)-$(3): $$(TB_DEPS)
+	$$(call tb_sim,latency-sweep-40g/$(1)-$(2)-$(3),$(1),2,$(3),$$(TB_LATENCY40) $$(call latency_sweep_lanes,$(2)))
+endef
+
+$(foreach test,latency latency-fast,$(foreach lanes,skew step,$(foreach seed,$(LATENCY_SWEEP_SEEDS), \
+  $(eval $(call latency_sweep_rule,$(test),$(lanes),$(seed))))))
+
+.PHONY: latency-sweep-40g $(addprefix latency-sweep-run-,$(LATENCY_SWEEP_RUNS))
+
+latency-sweep-40g: $(TB_DEPS)
+	rm -rf $(TB_BUILD)/latency-sweep-40g
+	result=0; $(MAKE) -k --no-print-directory $(addprefix latency-sweep-run-,$(LATENCY_SWEEP_RUNS)) > /dev/null 2>&1 \
+	  || result=1; python3 dv/tb/latency_sweep.py $(TB_BUILD)/latency-sweep-40g $(LATENCY_SWEEP_RUNS) || result=1; \
+	exit $$result
