@@ -512,18 +512,18 @@ task automatic test_latency();
   finish_test();
 endtask
 
-// With the lanes in step, LANE_STAGGER puts the lane of one PCS lane a cycle behind the other
-// three. With PCS lane 0 late the read-out often pairs a block with a later one, so triggers
-// complete in either slot of beats whose two slots carry different stamps.
-task automatic latency_lane_stagger();
-  int late;
-  if (!$value$plusargs("LANE_STAGGER=%d", late)) return;
+// With the lanes in step (SKEW=0), LANE_STAGGER gives every lane a new random phase within its
+// block period every 4 orders. Only some phases make the read-out pair a block with one that
+// arrived later, so that the two slots of a beat carry different stamps, and no setup that we
+// tried gave them in every run, so we go through many.
+task automatic latency_lane_stagger(input int order);
+  if (!$test$plusargs("LANE_STAGGER") || order % 4 != 0) return;
   @(posedge clk);
   #0.1;
-  u_lane0.credit = (lane_order[0] == late) ? 0.5 - lane_rate : 0.5;
-  u_lane1.credit = (lane_order[1] == late) ? 0.5 - lane_rate : 0.5;
-  u_lane2.credit = (lane_order[2] == late) ? 0.5 - lane_rate : 0.5;
-  u_lane3.credit = (lane_order[3] == late) ? 0.5 - lane_rate : 0.5;
+  u_lane0.credit = u_lane0.chance();
+  u_lane1.credit = u_lane1.chance();
+  u_lane2.credit = u_lane2.chance();
+  u_lane3.credit = u_lane3.chance();
 endtask
 
 // The latency registers after each order, against the count from the ports. The trigger cycle of
@@ -566,10 +566,10 @@ task automatic test_latency40();
 
   if (!$value$plusargs("FRAMES=%d", count)) count = 240;
   bring_up(60);
-  latency_lane_stagger();
   for (int i = 0; i < count; i++) arm(32'h3000 + i);
   for (int i = 0; i < count; i++) begin
     int phase = -1;
+    latency_lane_stagger(i);
     id = trigger_frame(32'h3000 + i, $urandom_range(1, 0) ? 0 : 8 + 4 * $urandom_range(12, 0), 0, frame_id);
     wait_lane_idle();
     await_order(id);
@@ -671,7 +671,6 @@ task automatic test_latency_fast40();
   end
   if (!$value$plusargs("FRAMES=%d", count)) count = 480;
   bring_up(TEMPLATE_LENGTH);
-  latency_lane_stagger();
   reg_read(addr(R_MARGIN_40G), margin);
   for (int i = 0; i < count; i++) arm(32'h3400 + i);
 
@@ -679,6 +678,7 @@ task automatic test_latency_fast40();
     int phase = -1;
     int message;
 
+    latency_lane_stagger(i);
     settle(20 + $urandom_range(63, 0));
     tx_credit = real'($urandom_range(999, 0)) / 1000.0;
     if (tx_in_frame) fail($sformatf("TX busy before latency trigger %0d", i));

@@ -89,15 +89,15 @@ test-top-regs-40g: $(TB_DEPS)
 
 # Markers every 128 rounds, so that some triggers meet a TX marker round. The first run has one
 # lane 32 blocks late. Its blocks then set the stamp of every block read out, so both slots of a
-# beat always carry the same stamp. The second run keeps the lanes in step with PCS lane 0 a cycle
-# late, which gives the two slots of many beats different stamps. Both runs go ahead whatever the
-# first one gives.
+# beat always carry the same stamp. The second run keeps the lanes in step and gives them new
+# phases every few orders, which gives the two slots of some beats different stamps. Both runs go
+# ahead whatever the first one gives.
 TB_LATENCY40 := $(call sim_plusarg,AM_INTERVAL=127)
 
 test-top-latency-40g: $(TB_DEPS)
 	result=0; \
 	( $(call tb_sim,latency-40g,latency,2,7,$(TB_LATENCY40) $(call sim_plusarg,MAX_SKEW=1)) ) || result=1; \
-	( $(call tb_sim,latency-step-40g,latency,2,17,$(TB_LATENCY40) $(call sim_plusarg,SKEW=0) $(call sim_plusarg,LANE_STAGGER=0)) ) || result=1; \
+	( $(call tb_sim,latency-step-40g,latency,2,17,$(TB_LATENCY40) $(call sim_plusarg,SKEW=0) $(call sim_plusarg,LANE_STAGGER)) ) || result=1; \
 	exit $$result
 	$(call tb_pcap,latency-40g,200)
 	$(call tb_pcap,latency-step-40g,200)
@@ -106,7 +106,7 @@ test-top-latency-40g: $(TB_DEPS)
 test-top-latency-fast-40g: $(TB_DEPS)
 	result=0; \
 	( $(call tb_sim,latency-fast-40g,latency-fast,2,8,$(TB_LATENCY40) $(call sim_plusarg,MAX_SKEW=1)) ) || result=1; \
-	( $(call tb_sim,latency-fast-step-40g,latency-fast,2,18,$(TB_LATENCY40) $(call sim_plusarg,SKEW=0) $(call sim_plusarg,LANE_STAGGER=0)) ) || result=1; \
+	( $(call tb_sim,latency-fast-step-40g,latency-fast,2,18,$(TB_LATENCY40) $(call sim_plusarg,SKEW=0) $(call sim_plusarg,LANE_STAGGER)) ) || result=1; \
 	exit $$result
 	$(call tb_pcap,latency-fast-40g,200)
 	$(call tb_pcap,latency-fast-step-40g,200)
@@ -297,7 +297,7 @@ tb-verilator: $(TB_LIB).so $(TB_MODEL_LIB)
 # LATENCY_SWEEP_SEEDS. Every run goes ahead, and the target fails if any run fails. Give make -j
 # to run them in parallel.
 LATENCY_SWEEP_SEEDS ?= 201 202 203 204 205 206 207 208
-latency_sweep_lanes = $(if $(filter step,$(1)),$(call sim_plusarg,SKEW=0) $(call sim_plusarg,LANE_STAGGER=0),$(call sim_plusarg,MAX_SKEW=1))
+latency_sweep_lanes = $(if $(filter step,$(1)),$(call sim_plusarg,SKEW=0) $(call sim_plusarg,LANE_STAGGER),$(call sim_plusarg,MAX_SKEW=1))
 LATENCY_SWEEP_RUNS := $(foreach test,latency latency-fast,$(foreach lanes,skew step, \
   $(foreach seed,$(LATENCY_SWEEP_SEEDS),$(test)-$(lanes)-$(seed))))
 
