@@ -25,9 +25,6 @@ Missed targets and failing checks
 Weaknesses
 ----------
 
-* The decoder gives a beat the stamp of slot 1 when slot 1 is valid, so in 40GBASE-R the latency
-  registers can read low when a trigger completes in slot 0 of a two-block beat. The testbench
-  measures the target from the ports and is not affected.
 * In 40GBASE-R a start block can be at ``tx_block`` 14 cycles after its completing block when a TX
   marker round follows the last round before the fire, one cycle over the budget of 13 in the
   pipeline table of the design document. ``make latency-sweep-40g`` reaches 14 with some of its
@@ -58,6 +55,11 @@ Weaknesses
 * ``BLOCK_TYPE`` is still checked as a range of one per lane-0 lock in 10GBASE-R and 25GBASE-R,
   one per mode change, and the invalid types counted in the 16 cycles before a mode change,
   because the design document does not say whether the descrambler runs on blocks before lock.
+* The noise tests count an order as started before its verdict from the cycle its start block
+  leaves, which can be later than the queue's start, so the counts are lower bounds.
+* Beats whose two slots carry different stamps arise only at some lane phases. The in-step latency
+  runs change the phases every four orders and reach a few to a few dozen such triggers per run,
+  depending on the seed.
 * The deskew's spare entries absorb a rate difference between lanes only for a while (about 80,000
   blocks per lane at 200 ppm), because the lanes of one link carry one rate. The lane models keep
   their ppm offsets within two blocks of each other, so long-term drift is not exercised.

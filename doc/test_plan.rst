@@ -30,7 +30,13 @@ Requirement targets
        every order at once at 10G and 25G. In 40GBASE-R the margin of 128 bytes holds every one of
        its orders at the fire unless the frame has already passed, which is the usual case, so
        ``test-top-latency-40g`` measures orders that start at their fire on a passed frame, and
-       deferred ones.
+       deferred ones. In 40GBASE-R the latency registers are read after every order and must
+       equal the count from the ports. Each 40G latency test runs twice: once with one lane 32
+       blocks late, and once with the lanes in step and new lane phases every four orders, so
+       that triggers also complete in beats whose two slots carry different stamps. Both 40G
+       latency tests fail on a copy of the design whose slot 0 takes slot 1's stamp, and on one
+       whose slot 1 stamp is a cycle late. ``make latency-sweep-40g`` runs both over eight seeds
+       each, outside CI.
    * - Latency of 16 cycles or fewer in 40GBASE-R for orders that start at once, TX idle
      - ``test-top-latency-fast-40g``
      - The same count with a 256-byte template and at most 132 bytes of the trigger frame after
@@ -46,8 +52,10 @@ Requirement targets
      - No frame or message missed at the minimum gap, in 40GBASE-R with markers and skew.
    * - Noise at 1e-4 per block
      - ``test-top-noise-10g``, ``-25g``, ``-40g``
-     - No order from a bad frame unkilled, none from a good frame killed. In 40GBASE-R on all four
-       lanes, markers included.
+     - No order from a bad frame unkilled, none from a good frame killed. Long frames with early
+       and late triggers and templates of 60 to 256 bytes give in each mode at least 50 orders
+       started before their frame's verdict and killed on a frame hit by noise, and at least 50
+       started before it that pass. In 40GBASE-R on all four lanes, markers included.
    * - Every order on a failed frame killed
      - ``formal-commit`` and every top-level test
      - Proof at full size, and the scoreboard on every run.
@@ -93,6 +101,9 @@ and at the reset interval in ``test-top-smoke-amreset-40g``.
      - ``test-top-boundary-40g``, ``test-top-corner-40g``, ``test-top-b2b-40g``
    * - Mode changes 10GBASE-R to 40GBASE-R and back
      - ``test-top-modes-40g``
+   * - Latency registers exact for triggers that complete in either slot of a beat whose slots
+       carry different stamps
+     - The second runs of ``test-top-latency-40g`` and ``-latency-fast-40g``
 
 The deskew's no-loss invariant is proved by induction, without a depth bound, at FIFO depths 2 and
 3 (``formal-deskew``), together with its read-out rule and the rule that alignment holds while
@@ -140,7 +151,7 @@ excluded point fails too.
 
 Most points look at the beat at the decoder output, at the top's counter events or at the ports.
 The others read a unit's own signals: the descrambled block types at the decoder input, the
-header state of the parser, the way match of the table, the two slots at the commit point and the
+header state of the parser, the feed framer's walk and lookup, the way match of the table, the two slots at the commit point and the
 round the TX output stage builds. The table gives the tests that reach each point.
 
 .. list-table::
@@ -255,6 +266,10 @@ round the TX output stage builds. The table gives the tests that reach each poin
    * - ``reg_write_first_cycle``, ``reg_read_first_cycle``
      - A register write, or a read, is accepted in the first cycle after reset.
      - Every top-level test, through the reset at its start
+   * - ``trigger_slot_0``, ``trigger_slot_1``
+     - The trigger fields complete in slot 0, or in slot 1, of a two-block beat whose slots carry
+       different stamps.
+     - ``test-top-latency-fast-40g``, ``-noise-40g``
 
 ``beat_close_sof_8`` is reached only by chance, twice in the noise tests. The sweep of
 ``test-top-corner-40g`` that closes a frame with a start at every position does not reach it,
