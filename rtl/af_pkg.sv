@@ -313,6 +313,20 @@ package af_pkg;
 
   localparam int unsigned TAKE_W = 2;
 
+  // valid frame block with its order tags, all other flags clear
+  function automatic af_txblk_t tx_frame_blk(input logic [BLOCK_W-1:0] block, input logic order,
+                                             input logic [QIDX_W-1:0] qidx,
+                                             input logic [STAMP_W-1:0] stamp);
+    af_txblk_t value;
+    value = '0;
+    value.valid = 1'b1;
+    value.block = block;
+    value.order = order;
+    value.qidx = qidx;
+    value.stamp = stamp;
+    return value;
+  endfunction
+
   // host template RAM access
   typedef struct packed {
     logic valid;

@@ -57,19 +57,6 @@ module af_tx_block_write
     input  logic   [TAKE_W-1:0] blk_take
 );
 
-  function automatic txblk_t make_blk(input logic [BLOCK_W-1:0] block, input logic order,
-                                      input logic [QIDX_W-1:0] qidx,
-                                      input logic [STAMP_W-1:0] order_stamp);
-    txblk_t value;
-    value = '0;
-    value.valid = 1'b1;
-    value.block = block;
-    value.order = order;
-    value.qidx = qidx;
-    value.stamp = order_stamp;
-    return value;
-  endfunction
-
   function automatic logic [BLOCK_W-1:0] data_block(input logic [BLOCK_BYTES-1:0][7:0] bytes);
     return {bytes, SYNC_DATA};
   endfunction
@@ -193,7 +180,7 @@ module af_tx_block_write
   txblk_t idle_blk;
 
   always_comb begin
-    start_blk = make_blk(BLOCK_START, frame_order, frame_qidx, frame_stamp);
+    start_blk = tx_frame_blk(BLOCK_START, frame_order, frame_qidx, frame_stamp);
     start_blk.start = 1'b1;
     idle_blk = '0;
     idle_blk.valid = 1'b1;
@@ -227,7 +214,7 @@ module af_tx_block_write
     end else if (gap_pending_q) begin
       write_blk[0] = idle_blk;
     end else if (frame_lines) begin
-      write_blk[0] = make_blk(
+      write_blk[0] = tx_frame_blk(
         data_block(
           line_held ? held_data_q : line_out[BLOCK_BYTES-1:0]
         ),
@@ -235,8 +222,8 @@ module af_tx_block_write
         line_qidx,
         line_stamp
       );
-      write_blk[1] = make_blk(data_block(line_out[LINE_BYTES-1:BLOCK_BYTES]), line_order, line_qidx,
-                              line_stamp);
+      write_blk[1] = tx_frame_blk(data_block(line_out[LINE_BYTES-1:BLOCK_BYTES]), line_order,
+                                  line_qidx, line_stamp);
     end
   end
 

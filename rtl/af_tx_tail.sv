@@ -40,17 +40,6 @@ module af_tx_tail
     return value[{index, 3'b000}+:8];
   endfunction
 
-  function automatic txblk_t frame_blk(input logic [BLOCK_W-1:0] block);
-    txblk_t value;
-    value = '0;
-    value.valid = 1'b1;
-    value.block = block;
-    value.order = order;
-    value.qidx = qidx;
-    value.stamp = stamp;
-    return value;
-  endfunction
-
   // data bytes, then the FCS least significant byte first
   logic [31:0] fcs;
   logic [2:0] term_k;
@@ -87,7 +76,7 @@ module af_tx_tail
           payload[8*index+:8] = tail_bytes[index-1];
         end
       end
-      tail_blk[0] = frame_blk({payload, SYNC_CTRL});
+      tail_blk[0] = tx_frame_blk({payload, SYNC_CTRL}, order, qidx, stamp);
       for (int unsigned index = 1; index < BLOCK_BYTES; index++) begin
         tail_blk[0].fcs_mask[index] = (index > 32'(rest)) && (index <= 32'(term_k));
       end
@@ -97,7 +86,7 @@ module af_tx_tail
       tail_three = (term_k >= 3'd5);
     end else begin
       // a data block with the first FCS bytes, then a terminate with the rest
-      tail_blk[0] = frame_blk({tail_bytes[BLOCK_BYTES-1:0], SYNC_DATA});
+      tail_blk[0] = tx_frame_blk({tail_bytes[BLOCK_BYTES-1:0], SYNC_DATA}, order, qidx, stamp);
       for (int unsigned index = 0; index < BLOCK_BYTES; index++) begin
         tail_blk[0].fcs_mask[index] = (index >= 32'(rest));
       end
@@ -108,7 +97,7 @@ module af_tx_tail
           payload[8*index+:8] = tail_bytes[BLOCK_BYTES+index-1];
         end
       end
-      tail_blk[1] = frame_blk({payload, SYNC_CTRL});
+      tail_blk[1] = tx_frame_blk({payload, SYNC_CTRL}, order, qidx, stamp);
       for (int unsigned index = 1; index < BLOCK_BYTES; index++) begin
         tail_blk[1].fcs_mask[index] = (index <= 32'(term_k));
       end
