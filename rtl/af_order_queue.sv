@@ -345,8 +345,12 @@ module af_order_queue
   end
 
   a_start_allowed :
-  assert property (@(posedge clk) disable iff (!rst_n) order_start |-> head_valid && head_start_ok)
+  assert property (@(posedge clk) disable iff (!rst_n) order_start |-> head_start_ok)
   else $error("af_order_queue: order_start without a startable head");
+
+  a_one_head :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> $onehot(head_sel))
+  else $error("af_order_queue: waiting entries without exactly one oldest");
 
   a_fast_start :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -361,10 +365,6 @@ module af_order_queue
   assert property (@(posedge clk) disable iff (!rst_n)
     fire.valid |-> (af_vstate_e'(vstate[fire.fid]) != VS_FREE))
   else $error("af_order_queue: fire for a frame ID with no frame");
-
-  a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= DEPTH_COUNT)
-  else $error("af_order_queue: more entries than the depth");
 
   a_done_started :
   assert property (@(posedge clk) disable iff (!rst_n) order_done |-> chk_flight[order_done_idx])

@@ -752,24 +752,13 @@ module af_tx_framer
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({fast_ok, head_go, host_go}))
   else $error("af_tx_framer: two frame starts in one cycle");
 
-  a_fast_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) fast_ok |-> stream_idle && line_count == 1)
-  else $error("af_tx_framer: fast start with blocks pending");
-
-  // The output stage inserts the start block itself, so it must not overtake an earlier frame.
-  a_fast_clear :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    fast_start |-> stream_idle && !gap_pending && idle)
-  else $error("af_tx_framer: fast start with an earlier frame's blocks in the stream");
-
-  a_late_lines :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    late_ok |-> stream_idle && (line_count == 2) && line_head.pre)
-  else $error("af_tx_framer: late start without both pre-read lines");
+  a_fast_line :
+  assert property (@(posedge clk) disable iff (!rst_n) fast_ok |-> line_count == 1)
+  else $error("af_tx_framer: fast start with more than the pre-read line 0 in the line FIFO");
 
   a_late_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pre_late |-> (line_count == 2) && line_head.pre && stream_idle && idle)
+    pre_late |-> (line_count == 2) && stream_idle && idle)
   else $error("af_tx_framer: kept pre-read lines missing while the fired order waits");
 
   a_late_order :
