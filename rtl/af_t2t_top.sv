@@ -193,7 +193,7 @@ module af_t2t_top
       .tram_rsp      (tram_rsp)
   );
 
-  // lane lock, one per lane; 10G and 25G use lane 0
+  // lane lock, lane 0 alone in 10G and 25G
   af_lane_blk_t lane_blk[LANES];
   logic [LANES-1:0] lane_used;
 
@@ -216,7 +216,7 @@ module af_t2t_top
     );
   end
 
-  // 40GBASE-R marker lock and deskew; lane 0 feeds the decoder directly in 10G and 25G
+  // 40GBASE-R marker lock and deskew, bypassed in 10G and 25G
   logic mode_40g;
   af_am_state_t am_state[LANES];
   af_lane_blk_t deskew_blk[SLOTS];

@@ -26,7 +26,7 @@ module af_tx_commit
 
   localparam int unsigned PAYLOAD_BYTES = PAYLOAD_W / 8;
   localparam int unsigned SYNC_W = 2;
-  localparam logic [TAKE_W-1:0] TAKE_TWO = 2'd2;
+  localparam logic [TAKE_W-1:0] TAKE_TWO = TAKE_W'(2);
 
   logic [SLOTS-1:0] taken;
   logic [SLOTS-1:0] commit_pass;

@@ -35,7 +35,7 @@ module af_tx_lanes
 );
 
   localparam int unsigned SYNC_W = 2;
-  localparam logic [TAKE_W-1:0] TAKE_TWO = 2'd2;
+  localparam logic [TAKE_W-1:0] TAKE_TWO = TAKE_W'(2);
   localparam int unsigned SCRAMBLER_W = 58;
   localparam int unsigned SCRAMBLER_TAP = 39;
   localparam int unsigned BIP_W = 8;
