@@ -554,8 +554,10 @@ module af_tx_framer
   assign fold_sum = {1'b0, raw_sum[SUM_W-1:0]} + (SUM_W + 1)'(raw_sum[RAW_SUM_W-1:SUM_W]);
   assign udp_sum  = fold_sum[SUM_W-1:0] + SUM_W'(fold_sum[SUM_W]);
 
+  // The fast sum is taken again in every cycle the kept lines wait, because TD_SEQ can be written
+  // before a late start and the order carries the value of its start cycle.
   always_ff @(posedge clk) begin
-    if (pre_phase_q == PRE_DECIDE) begin
+    if (head_pre) begin
       fast_sum_q <= udp_words(fast_patch, fast_swap, fast_ctx.price, fast_ctx.qty, fast_ctx.instr,
                               fast_ctx.seq);
     end
@@ -794,6 +796,13 @@ module af_tx_framer
   assert property (@(posedge clk) disable iff (!rst_n)
     patch_go && cur_order && udp_csum_here |-> udp_sum_valid_q && !line_head.pre)
   else $error("af_tx_framer: UDP checksum reached before its sum was ready");
+
+  // The sum folded after a fast or late start must be of the fields that the frame carries.
+  a_udp_sum_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) sum_fast_q |-> fast_sum_q == udp_words(
+      pre_patch_q, pre_swap_q, ctx_q.price, ctx_q.qty, ctx_q.instr, ctx_q.seq
+  ))
+  else $error("af_tx_framer: UDP checksum sum taken from other fields than the frame carries");
 
   a_csum_even :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,0 +1,18 @@
+# TX framer unit tests
+TXFR_DIR := dv/unit/tx_framer
+TXFR_BUILD = $(BUILD)/tx_framer
+TXFR_SOURCES := rtl/af_pkg.sv rtl/macros/fakeram_256x128.sv rtl/macros/fakeregfile_128x64.sv \
+  rtl/af_ram_sp.sv rtl/af_ram_1r1w.sv rtl/af_fifo.sv rtl/af_host_tx.sv rtl/af_tx_crc.sv \
+  rtl/af_tx_patch.sv rtl/af_tx_stream.sv rtl/af_tx_tail.sv rtl/af_tx_line_read.sv \
+  rtl/af_tx_block_write.sv rtl/af_tx_framer.sv $(TXFR_DIR)/tb_tx_framer.sv
+TXFR_SEED ?= 1
+
+.PHONY: test-txframer-late
+
+$(TXFR_BUILD)/tb.f: $(TXFR_SOURCES)
+	mkdir -p $(TXFR_BUILD)
+	printf '%s\n' $(abspath $(TXFR_SOURCES)) > $@.$$$$ && mv -f $@.$$$$ $@
+
+test-txframer-late: $(TXFR_BUILD)/tb.f
+	cd $(TXFR_BUILD) && $(call sim_run,tb_tx_framer,tb.f,$(TXFR_SEED),af_tx_framer,) > late.log 2>&1; \
+	  status=$$?; tail -6 late.log; grep -q 'tb_tx_framer: PASS' late.log && [ $$status -eq 0 ]
