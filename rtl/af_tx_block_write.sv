@@ -121,7 +121,7 @@ module af_tx_block_write
     end
   end
 
-  // tail: FCS and terminate, then the idle gap
+  // FCS, terminate and idle gap
   txblk_t [1:0] tail_blk;
   logic tail_three;
 

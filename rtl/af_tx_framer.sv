@@ -570,8 +570,9 @@ module af_tx_framer
     head_sum_q <= head_part_q[0] + head_part_q[1];
   end
 
-  // Fast start: fold in the next cycle. Queued start: sum over the next two cycles and fold in the
-  // third, which is still ahead of line 2, the first that can hold the UDP checksum.
+  // A start from the pre-read lines folds its sum in the next cycle. A queued start sums over the
+  // next two cycles and folds in the third, still ahead of line 2, the first that can hold the UDP
+  // checksum.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sum_fast_q <= 1'b0;
