@@ -28,6 +28,7 @@ rtl/af_tx_crc.sv
 rtl/af_tx_patch.sv
 rtl/af_tx_stream.sv
 rtl/af_tx_tail.sv
+rtl/af_tx_udp_sum.sv
 rtl/af_tx_line_read.sv
 rtl/af_tx_block_write.sv
 rtl/af_tx_framer.sv

@@ -74,7 +74,6 @@ module af_tx_framer
   localparam int unsigned LINE_FIFO_DEPTH = 4;
   localparam int unsigned LINE_COUNT_W = $clog2(LINE_FIFO_DEPTH + 1);
   localparam int unsigned MIN_FRAME = 60;
-  localparam int unsigned RAW_SUM_W = 20;
   localparam int unsigned SUM_W = 16;
   localparam int unsigned FAST_FIRST_READ = 2;
 
@@ -110,29 +109,6 @@ module af_tx_framer
   } line_t;
 
   localparam int unsigned LINE_ENTRY_W = $bits(line_t);
-
-  // UDP checksum words of one little-endian field. A field at an even distance from the UDP header
-  // puts its first byte in the high half of a word, so its 16-bit pieces go in byte-swapped.
-  function automatic logic [RAW_SUM_W-1:0] field_words(
-      input logic [63:0] value, input int unsigned halves, input logic swap, input logic enable);
-    logic [RAW_SUM_W-1:0] sum;
-    logic [15:0] word;
-    sum = '0;
-    for (int unsigned half = 0; half < halves; half++) begin
-      word = value[16*half+:16];
-      sum  = sum + RAW_SUM_W'(swap ? {word[7:0], word[15:8]} : word);
-    end
-    return enable ? sum : '0;
-  endfunction
-
-  function automatic logic [RAW_SUM_W-1:0] udp_words(
-      input logic [3:0] enable, input logic [3:0] swap, input logic [63:0] price,
-      input logic [31:0] qty, input logic [31:0] instr, input logic [31:0] seq);
-    return field_words(price, 4, swap[0], enable[0]) +
-        field_words({32'd0, qty}, 2, swap[1], enable[1]) +
-        field_words({32'd0, instr}, 2, swap[2], enable[2]) +
-        field_words({32'd0, seq}, 2, swap[3], enable[3]);
-  endfunction
 
   logic wide;
   assign wide = (cfg.mode == MODE_40G);
@@ -420,8 +396,8 @@ module af_tx_framer
   logic [LINE_BYTES-1:0][7:0] host_masked;
   logic [LINE_BYTES-1:0][7:0] line_out;
   logic udp_csum_here;
-  logic [SUM_W-1:0] udp_sum_q;
-  logic udp_sum_valid_q;
+  logic [SUM_W-1:0] udp_sum;
+  logic udp_sum_valid;
   logic patch_go;
   logic pre_drop;
   logic [QIDX_W-1:0] cur_qidx;
@@ -477,7 +453,7 @@ module af_tx_framer
       .instr        (patch_ctx.instr),
       .seq          (patch_ctx.seq),
       .ip_id        (patch_ctx.ip_id),
-      .udp_sum      (udp_sum_q),
+      .udp_sum      (udp_sum),
       .ip_csum_old  (ip_csum_q),
       .udp_csum_old (udp_csum_q),
       .line_out     (patched),
@@ -494,31 +470,11 @@ module af_tx_framer
 
   assign line_out = cur_order ? patched : host_masked;
 
-  // UDP checksum words. Both candidates for a start are summed in every cycle they can start, so
-  // the late start decision only picks a register. The pick is folded to 16 bits a cycle later.
-  logic [3:0] fast_patch;
-  logic [3:0] fast_swap;
+  // UDP checksum sum and the descriptor to patch with
   tmpl_desc_t pre_desc;
-  logic [3:0] pre_patch_q;
-  logic [3:0] pre_swap_q;
 
-  // patch enables and word swaps of the pre-read template, ready before its fire
   assign pre_desc = cfg.desc[tmpl_pre.tmpl];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pre_patch_q <= '0;
-      pre_swap_q  <= '0;
-    end else if (pre_start) begin
-      pre_patch_q <= {
-        pre_desc.patch_seq, pre_desc.patch_instr, pre_desc.patch_qty, pre_desc.patch_price
-      };
-      pre_swap_q <= {pre_desc.seq_off[0], pre_desc.instr_off[0], pre_desc.qty_off[0],
-                     pre_desc.price_off[0]} ~^ {4{pre_desc.udp_off[0]}};
-    end
-  end
-
-  // descriptor of the line to patch
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       patch_desc_q <= '0;
@@ -529,67 +485,28 @@ module af_tx_framer
     end
   end
 
-  logic [3:0] head_patch;
-  logic [3:0] head_swap;
-
-  assign fast_patch = pre_patch_q;
-  assign fast_swap = pre_swap_q;
-  // A queued order has time to spare, so its sum starts from the registered fields.
-  assign head_patch = {
-    ctx_q.desc.patch_seq, ctx_q.desc.patch_instr, ctx_q.desc.patch_qty, ctx_q.desc.patch_price
-  };
-  assign head_swap = {ctx_q.desc.seq_off[0], ctx_q.desc.instr_off[0], ctx_q.desc.qty_off[0],
-                      ctx_q.desc.price_off[0]} ~^ {4{ctx_q.desc.udp_off[0]}};
-
-  logic [RAW_SUM_W-1:0] fast_sum_q;
-  logic [1:0][RAW_SUM_W-1:0] head_part_q;
-  logic [RAW_SUM_W-1:0] head_sum_q;
-  logic sum_fast_q;
-  logic [2:0] sum_head_q;
-  logic [RAW_SUM_W-1:0] raw_sum;
-  logic [SUM_W:0] fold_sum;
-  logic [SUM_W-1:0] udp_sum;
-
-  assign raw_sum  = sum_head_q[2] ? head_sum_q : fast_sum_q;
-  assign fold_sum = {1'b0, raw_sum[SUM_W-1:0]} + (SUM_W + 1)'(raw_sum[RAW_SUM_W-1:SUM_W]);
-  assign udp_sum  = fold_sum[SUM_W-1:0] + SUM_W'(fold_sum[SUM_W]);
-
-  // The fast sum is taken again in every cycle the kept lines wait, because TD_SEQ can be written
-  // before a late start and the order carries the value of its start cycle.
-  always_ff @(posedge clk) begin
-    if (head_pre) begin
-      fast_sum_q <= udp_words(fast_patch, fast_swap, fast_ctx.price, fast_ctx.qty, fast_ctx.instr,
-                              fast_ctx.seq);
-    end
-    head_part_q[0] <= udp_words(
-        head_patch & 4'b0011, head_swap, ctx_q.price, ctx_q.qty, ctx_q.instr, ctx_q.seq
-    );
-    head_part_q[1] <= udp_words(
-        head_patch & 4'b1100, head_swap, ctx_q.price, ctx_q.qty, ctx_q.instr, ctx_q.seq
-    );
-    head_sum_q <= head_part_q[0] + head_part_q[1];
-  end
-
-  // A start from the pre-read lines folds its sum in the next cycle. A queued start sums over the
-  // next two cycles and folds in the third, still ahead of line 2, the first that can hold the UDP
-  // checksum.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sum_fast_q <= 1'b0;
-      sum_head_q <= '0;
-      udp_sum_q <= '0;
-      udp_sum_valid_q <= 1'b0;
-    end else begin
-      sum_fast_q <= pre_go;
-      sum_head_q <= {sum_head_q[1:0], head_go && !late_ok};
-      if (fast_ok || head_go) begin
-        udp_sum_valid_q <= 1'b0;
-      end else if (sum_fast_q || sum_head_q[2]) begin
-        udp_sum_q <= udp_sum;
-        udp_sum_valid_q <= 1'b1;
-      end
-    end
-  end
+  af_tx_udp_sum #(
+      .tmpl_desc_t(tmpl_desc_t)
+  ) u_udp_sum (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .pre_desc     (pre_desc),
+      .pre_start    (pre_start),
+      .pre_wait     (head_pre),
+      .pre_price    (fast_ctx.price),
+      .pre_qty      (fast_ctx.qty),
+      .pre_instr    (fast_ctx.instr),
+      .pre_seq      (fast_ctx.seq),
+      .pre_go       (pre_go),
+      .queued_go    (head_go && !late_ok),
+      .frame_desc   (ctx_q.desc),
+      .frame_price  (ctx_q.price),
+      .frame_qty    (ctx_q.qty),
+      .frame_instr  (ctx_q.instr),
+      .frame_seq    (ctx_q.seq),
+      .udp_sum      (udp_sum),
+      .udp_sum_valid(udp_sum_valid)
+  );
 
   // block writes
   logic line_first;
@@ -795,15 +712,8 @@ module af_tx_framer
 
   a_udp_sum_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-    patch_go && cur_order && udp_csum_here |-> udp_sum_valid_q && !line_head.pre)
+    patch_go && cur_order && udp_csum_here |-> udp_sum_valid && !line_head.pre)
   else $error("af_tx_framer: UDP checksum reached before its sum was ready");
-
-  // The sum folded after a fast or late start must be of the fields that the frame carries.
-  a_udp_sum_fields :
-  assert property (@(posedge clk) disable iff (!rst_n) sum_fast_q |-> fast_sum_q == udp_words(
-      pre_patch_q, pre_swap_q, ctx_q.price, ctx_q.qty, ctx_q.instr, ctx_q.seq
-  ))
-  else $error("af_tx_framer: UDP checksum sum taken from other fields than the frame carries");
 
   a_csum_even :
   assert property (@(posedge clk) disable iff (!rst_n)

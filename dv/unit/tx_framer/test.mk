@@ -3,8 +3,9 @@ TXFR_DIR := dv/unit/tx_framer
 TXFR_BUILD = $(BUILD)/tx_framer
 TXFR_SOURCES := rtl/af_pkg.sv rtl/macros/fakeram_256x128.sv rtl/macros/fakeregfile_128x64.sv \
   rtl/af_ram_sp.sv rtl/af_ram_1r1w.sv rtl/af_fifo.sv rtl/af_host_tx.sv rtl/af_tx_crc.sv \
-  rtl/af_tx_patch.sv rtl/af_tx_stream.sv rtl/af_tx_tail.sv rtl/af_tx_line_read.sv \
-  rtl/af_tx_block_write.sv rtl/af_tx_framer.sv $(TXFR_DIR)/tb_tx_framer.sv
+  rtl/af_tx_patch.sv rtl/af_tx_stream.sv rtl/af_tx_tail.sv rtl/af_tx_udp_sum.sv \
+  rtl/af_tx_line_read.sv rtl/af_tx_block_write.sv rtl/af_tx_framer.sv \
+  $(TXFR_DIR)/tb_tx_framer.sv
 TXFR_SEED ?= 1
 
 .PHONY: test-txframer-late
