@@ -499,6 +499,7 @@ module af_tx_framer
       .pre_seq      (fast_ctx.seq),
       .pre_go       (pre_go),
       .queued_go    (head_go && !late_ok),
+      .order_go     (fast_ok || head_go),
       .frame_desc   (ctx_q.desc),
       .frame_price  (ctx_q.price),
       .frame_qty    (ctx_q.qty),

@@ -24,6 +24,7 @@ module af_tx_udp_sum #(
     // order starts and the started frame's fields
     input logic              pre_go,
     input logic              queued_go,
+    input logic              order_go,
     input tmpl_desc_t        frame_desc,
     input logic       [63:0] frame_price,
     input logic       [31:0] frame_qty,
@@ -119,7 +120,9 @@ module af_tx_udp_sum #(
   end
 
   // A start from the pre-read lines folds its sum in the next cycle. A queued start sums over the
-  // next two cycles and folds in the third.
+  // next two cycles and folds in the third. The held sum is cleared by the framer's own start term
+  // (order_go), because the same term rebuilt here from pre_go and queued_go gave the framer's
+  // patch stage a slower netlist in synthesis.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sum_fast_q <= 1'b0;
@@ -129,7 +132,7 @@ module af_tx_udp_sum #(
     end else begin
       sum_fast_q <= pre_go;
       sum_head_q <= {sum_head_q[QUEUED_STAGES-2:0], queued_go};
-      if (pre_go || queued_go) begin
+      if (order_go) begin
         udp_sum_valid <= 1'b0;
       end else if (sum_fast_q || sum_head_q[QUEUED_STAGES-1]) begin
         udp_sum <= folded;
@@ -147,8 +150,9 @@ module af_tx_udp_sum #(
   // checks
 
   a_one_go :
-  assert property (@(posedge clk) disable iff (!rst_n) !(pre_go && queued_go))
-  else $error("af_tx_udp_sum: two starts in one cycle");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(pre_go && queued_go) && (order_go == (pre_go || queued_go)))
+  else $error("af_tx_udp_sum: order starts disagree");
 
   a_sum_fields :
   assert property (@(posedge clk) disable iff (!rst_n) sum_fast_q |-> fast_sum_q == udp_words(
