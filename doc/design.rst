@@ -73,7 +73,7 @@ Units
 Several units are split into submodules to keep each file readable. The frame parser uses
 ``af_hdr_capture`` (header bytes), ``af_ipv4_csum`` (the header checksum) and ``af_feed_walk`` (the
 message walk). The TX framer uses ``af_tx_line_read`` (template RAM and host buffer reads),
-``af_tx_patch`` (field patches), ``af_tx_block_write`` with ``af_tx_stream``, ``af_tx_crc`` and
+``af_tx_patch`` (field patches), ``af_tx_udp_sum`` (the UDP checksum sums), ``af_tx_block_write`` with ``af_tx_stream``, ``af_tx_crc`` and
 ``af_tx_tail`` (block building, CRC and terminate), and ``af_host_tx`` (the host TX buffer). The
 registers use ``af_regs_tmpl`` (descriptors, staging and commands) and ``af_counters``.
 
@@ -579,7 +579,9 @@ queue then starts it a cycle or two later, once its trigger frame has passed. Fo
 0 and 1 while the fired order waits at the head of the queue and no new fire comes. When the queue
 starts it, the order starts from them as on the fast path: ``fast_start`` is raised in that cycle,
 the output stage sends the start block with the stamp still held in the fire register, and two
-data blocks are in the stream in the next cycle. A new fire, or the order leaving the queue
+data blocks are in the stream in the next cycle. The order carries the ``TD_SEQ`` of the cycle it
+starts in, so the framer takes its UDP checksum sum again in every cycle the lines are kept. A new
+fire, or the order leaving the queue
 unstarted, drops the two lines over two cycles. No frame is chosen in the first of them, and the
 queue's head can start in the second the usual way.
 

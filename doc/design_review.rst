@@ -240,4 +240,10 @@ the changed plan was reviewed again in the same way before the units were finish
      - The output stage takes a new mode only with nothing in its stream, FIFO or lane
        registers, and an assertion checks it.
      - ``test-top-modes-40g`` (mode changes with traffic around them).
-
+   * - 26
+     - A deferred 40GBASE-R order that started from the kept pre-read lines took its UDP checksum
+       sum at the fire but ``TD_SEQ`` at its start, so a ``TD_SEQ`` write in between sent a wrong
+       UDP checksum with a good FCS. Found by a read of the finished RTL.
+     - Medium
+     - The sum is taken again in every cycle the lines are kept, and an assertion checks it.
+     - ``test-txframer-late``.

@@ -4,7 +4,8 @@ Test plan
 The block is verified at three levels. The units whose corner cases are hard to reach from the
 ports have testbenches of their own, each with its own model: the lane lock, the decoder, the
 deskew with the marker lock, the parser with the feed framer, the FCS check with the verdict and
-the RX copy, the trigger table, and the commit point with the output stage. Everything
+the RX copy, the trigger table, the commit point with the output stage, and the TX framer's
+start from kept pre-read lines. Everything
 else is tested at the top level, where a lane model drives the receive lanes, a gearbox model
 requests transmit blocks, and the C reference model predicts every frame, kill and counter. The
 safety core (order queue and commit point) is also proved formally, and the deskew's no-loss
@@ -114,6 +115,12 @@ marker lock unit with the blocks of PCS lane 2 at an ``AM_INTERVAL`` of 31. It c
 second marker, a BIP3 error from one flipped bit, three misses that keep lock, the fourth that
 drops it, a damaged confirming marker that restarts the search, block lock loss without a count,
 and ``AM_INTERVAL`` rewritten from 31 to 15 while locked.
+
+``test-txframer-late`` drives the TX framer alone in 40GBASE-R with a 64-byte template that
+patches the sequence number. Three orders are deferred at their fire and start from the kept lines
+one to four cycles later, two of them with ``TD_SEQ`` written while they wait. It checks that each
+order starts from the kept lines, carries the ``TD_SEQ`` of its start cycle, and has a UDP
+checksum that matches its bytes.
 
 Checks on every run
 -------------------

@@ -94,7 +94,7 @@ module af_tx_lanes
 
   logic unused_inputs;
 
-  assign unused_inputs = ^{cfg, fire, blk[0].qidx, blk[0].fcs_mask, blk[0].commit, blk[0].term,
+  assign unused_inputs = ^{blk[0].qidx, blk[0].fcs_mask, blk[0].commit, blk[0].term,
                            blk[1].qidx, blk[1].fcs_mask, blk[1].commit, blk[1].term};
 
   // Mode held by the output stage. MODE can be written as soon as ENABLE is low, while a frame is

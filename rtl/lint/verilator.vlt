@@ -18,6 +18,11 @@ lint_off -rule UNUSEDSIGNAL -file "*/af_trigger_table.sv" -match "Bits of signal
 // The RX copy reads only the maximum frame length of the configuration
 lint_off -rule UNUSEDSIGNAL -file "*/af_rx_copy.sv" -match "Bits of signal are not used: 'cfg'*"
 
+// The output stage reads only the mode and marker settings of the configuration and the stamp of
+// the fire register
+lint_off -rule UNUSEDSIGNAL -file "*/af_tx_lanes.sv" -match "Bits of signal are not used: 'cfg'*"
+lint_off -rule UNUSEDSIGNAL -file "*/af_tx_lanes.sv" -match "Bits of signal are not used: 'fire'*"
+
 // The host buffer reads only the enable and the cap of the configuration
 lint_off -rule UNUSEDSIGNAL -file "*/af_host_tx.sv" -match "Bits of signal are not used: 'cfg'*"
 
