@@ -17,13 +17,13 @@ module af_fcs_check
 
   localparam int unsigned CRC_W = 32;
   localparam int unsigned DATA_W = BEAT_BYTES * 8;
-  localparam int unsigned COUNT_W = $clog2(BEAT_BYTES + 1);
   localparam logic [CRC_W-1:0] CRC_INIT = '1;
   localparam logic [CRC_W-1:0] CRC_RESIDUE = 32'hDEBB20E3;
 
   typedef logic [CRC_W-1:0][CRC_W-1:0] state_matrix_t;
   typedef state_matrix_t [BEAT_BYTES:0] advance_table_t;
   typedef logic [CRC_W-1:0][DATA_W-1:0] data_matrix_t;
+  typedef logic [BEAT_BYTES:0][CRC_W-1:0] count_states_t;
 
   // remainder after some zero bytes, from a given remainder
   function automatic logic [CRC_W-1:0] advance(input logic [CRC_W-1:0] state,
@@ -65,8 +65,18 @@ module af_fcs_check
     return rows;
   endfunction
 
+  // the initial remainder after each byte count
+  function automatic count_states_t init_states();
+    count_states_t states;
+    for (int unsigned bytes = 0; bytes <= BEAT_BYTES; bytes++) begin
+      states[bytes] = advance(CRC_INIT, bytes);
+    end
+    return states;
+  endfunction
+
   localparam advance_table_t ADVANCE_ROWS = advance_rows();
   localparam data_matrix_t DATA_ROWS = data_rows();
+  localparam count_states_t INIT_STATES = init_states();
 
   logic [FID_W-1:0] frame_fid;
   logic [FID_W-1:0] next_fid;
@@ -75,16 +85,21 @@ module af_fcs_check
   logic ended;
   logic [DATA_W-1:0] frame_bytes;
   logic unused_fields;
+  logic [BEAT_BYTES-1:0] first_byte;
   logic [BEAT_BYTES-1:0] last_byte;
   logic [BEAT_BYTES:0] count_select;
   logic [DATA_W-1:0] aligned;
   logic [CRC_W-1:0] data_term;
 
   logic [CRC_W-1:0] remainder;
-  logic [CRC_W-1:0] state_in;
-  logic [BEAT_BYTES:0][CRC_W-1:0] advanced;
-  logic [CRC_W-1:0] state_advanced;
+  count_states_t held_advanced;
+  logic [CRC_W-1:0] held_selected;
+  logic [CRC_W-1:0] init_selected;
+  logic [CRC_W-1:0] held_next;
+  logic [CRC_W-1:0] init_next;
   logic [CRC_W-1:0] state_next;
+  logic held_ok;
+  logic init_ok;
 
   // the PCS error, the start index and the stamp are the verdict's and the parser's business
   assign unused_fields = ^{beat.err, beat.sof_idx, beat.stamp};
@@ -104,18 +119,25 @@ module af_fcs_check
   end
 
   // Frame bytes to the top of the beat. The kept bytes are one run, so the shift is selected by
-  // the one-hot position of its last byte rather than by an encoded amount.
-  assign last_byte = beat.keep & ~(beat.keep >> 1);
+  // the one-hot position of its last byte rather than by an encoded amount, and the byte count
+  // by the pair of its first and last byte rather than by an adder.
+  assign first_byte = beat.keep & ~(beat.keep << 1);
+  assign last_byte  = beat.keep & ~(beat.keep >> 1);
 
   always_comb begin
-    logic [COUNT_W-1:0] byte_count;
-    byte_count = '0;
+    count_select = '0;
+    count_select[0] = (beat.keep == '0);
+    for (int unsigned first = 0; first < BEAT_BYTES; first++) begin
+      for (int unsigned last = first; last < BEAT_BYTES; last++) begin
+        count_select[last-first+1] |= first_byte[first] && last_byte[last];
+      end
+    end
+  end
+
+  always_comb begin
     for (int unsigned index = 0; index < BEAT_BYTES; index++) begin
       frame_bytes[8*index+:8] = beat.keep[index] ? beat.data[index] : 8'h00;
-      byte_count = byte_count + COUNT_W'(beat.keep[index]);
     end
-    count_select = '0;
-    count_select[byte_count] = 1'b1;
     aligned = '0;
     for (int unsigned last = 0; last < BEAT_BYTES; last++) begin
       aligned = aligned | ((frame_bytes << (8 * (BEAT_BYTES - 1 - last)))
@@ -126,17 +148,23 @@ module af_fcs_check
     end
   end
 
-  // remainder advanced by the byte count, one product per count
+  // Remainder advanced by the byte count, one product per count. The start of a frame picks the
+  // initial value after the products, not ahead of them, to keep sof off the deep XOR trees.
   always_comb begin
-    state_in = beat.sof ? CRC_INIT : remainder;
-    state_advanced = '0;
+    held_selected = '0;
+    init_selected = '0;
     for (int unsigned bytes = 0; bytes <= BEAT_BYTES; bytes++) begin
       for (int unsigned target = 0; target < CRC_W; target++) begin
-        advanced[bytes][target] = ^(state_in & ADVANCE_ROWS[bytes][target]);
+        held_advanced[bytes][target] = ^(remainder & ADVANCE_ROWS[bytes][target]);
       end
-      state_advanced = state_advanced | (advanced[bytes] & {CRC_W{count_select[bytes]}});
+      held_selected = held_selected | (held_advanced[bytes] & {CRC_W{count_select[bytes]}});
+      init_selected = init_selected | (INIT_STATES[bytes] & {CRC_W{count_select[bytes]}});
     end
-    state_next = state_advanced ^ data_term;
+    held_next = held_selected ^ data_term;
+    init_next = init_selected ^ data_term;
+    held_ok = (held_next == CRC_RESIDUE);
+    init_ok = (init_next == CRC_RESIDUE);
+    state_next = beat.sof ? init_next : held_next;
   end
 
   // A closed frame has no bytes in its closing beat, so its check is on the remainder it holds.
@@ -155,7 +183,7 @@ module af_fcs_check
         fcs_res.ok  <= (remainder == CRC_RESIDUE);
       end else begin
         fcs_res.fid <= beat.sof ? next_fid : frame_fid;
-        fcs_res.ok  <= (state_next == CRC_RESIDUE);
+        fcs_res.ok  <= beat.sof ? init_ok : held_ok;
       end
     end
   end
