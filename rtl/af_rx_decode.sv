@@ -45,6 +45,78 @@ module af_rx_decode
     CLASS_INVALID = 3'd4
   } block_class_e;
 
+  // one slot's effect on the frame state
+  typedef struct packed {
+    frame_state_e state;
+    logic [3:0] offset;
+    logic poison;
+    logic [SLOT_BYTES-1:0] keep;
+    logic opens;
+    logic ends;
+    logic sequence_error;
+  } slot_step_t;
+
+  function automatic slot_step_t frame_step(
+      input frame_state_e state, input logic [3:0] offset, input logic poisoned, input logic active,
+      input block_class_e kind, input logic [3:0] start_at, input logic [3:0] end_bytes);
+    slot_step_t step;
+    step = '0;
+    step.state = state;
+    step.offset = offset;
+    step.poison = poisoned;
+    if (active) begin
+      case (kind)
+        CLASS_DATA, CLASS_INVALID: begin
+          if (state == FRAME_PREAMBLE) begin
+            for (int unsigned lane = 0; lane < SLOT_BYTES; lane++) begin
+              step.keep[lane] = (4'(lane) >= offset);
+            end
+            step.opens  = 1'b1;
+            step.state  = FRAME_OPEN;
+            step.poison = 1'b0;
+          end else if (state == FRAME_OPEN) begin
+            step.keep = '1;
+          end
+          if ((step.state == FRAME_OPEN) && (kind == CLASS_INVALID)) begin
+            step.poison = 1'b1;
+          end
+        end
+        CLASS_TERMINATE: begin
+          // A terminate straight after the start opens nothing, whatever bytes it carries,
+          // because the frame's first byte must come in a data block.
+          if (state == FRAME_OPEN) begin
+            for (int unsigned lane = 0; lane < SLOT_BYTES; lane++) begin
+              step.keep[lane] = (4'(lane) < end_bytes);
+            end
+            step.ends = 1'b1;
+          end
+          step.state = FRAME_IDLE;
+        end
+        CLASS_START: begin
+          if (state == FRAME_OPEN) begin
+            step.ends = 1'b1;
+            step.poison = 1'b1;
+            step.sequence_error = 1'b1;
+          end
+          step.state  = FRAME_PREAMBLE;
+          step.offset = start_at;
+        end
+        CLASS_CONTROL: begin
+          if (state == FRAME_OPEN) begin
+            step.ends = 1'b1;
+            step.poison = 1'b1;
+            step.sequence_error = 1'b1;
+          end
+          step.state = FRAME_IDLE;
+        end
+        default: begin
+          step.state = FRAME_IDLE;
+        end
+      endcase
+    end
+    return step;
+  endfunction
+
   logic [SCRAMBLER_W-1:0] history;
   logic [SCRAMBLER_W-1:0] history_next;
   frame_state_e frame_state;
@@ -218,91 +290,86 @@ module af_rx_decode
     end
   end
 
-  // frame state, slot 0 then slot 1
+  // Frame state, slot 0 then slot 1. Slot 1 is stepped from each state that slot 0 can leave and
+  // slot 0's result picks one, so the two slots are decoded side by side rather than in series.
   always_comb begin
-    logic [SLOT_BYTES-1:0] slot_keep;
+    frame_state_e state_in;
+    logic [SLOTS-1:0] slot_live;
+    slot_step_t first_step;
+    slot_step_t from_idle;
+    slot_step_t from_preamble;
+    slot_step_t from_open;
+    slot_step_t second_step;
 
-    frame_state_next = frame_state;
-    start_offset_next = start_offset;
-    poison_next = poison;
-    sequence_error = 1'b0;
     receive = link_up && enable;
     lost = !receive && (frame_state == FRAME_OPEN);
-    slot_open = '0;
-    slot_end = '0;
-    open_index = '0;
-
-    beat_next = '0;
-    beat_next.valid = |slot_active;
-    beat_next.data = slot_data;
-    beat_next.stamp[0] = slot_active[0] ? in_blk[0].stamp : in_blk[1].stamp;
-    beat_next.stamp[1] = slot_active[1] ? in_blk[1].stamp : in_blk[0].stamp;
 
     // link loss or disable closes the open frame and drops a pending start
-    if (!receive) begin
-      frame_state_next = FRAME_IDLE;
+    state_in = receive ? frame_state : FRAME_IDLE;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      slot_live[slot] = slot_active[slot] && receive && !seed_slot[slot];
     end
 
-    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      slot_keep = '0;
-      if (slot_active[slot] && receive && !seed_slot[slot]) begin
-        case (block_class[slot])
-          CLASS_DATA, CLASS_INVALID: begin
-            if (frame_state_next == FRAME_PREAMBLE) begin
-              for (int unsigned lane = 0; lane < SLOT_BYTES; lane++) begin
-                slot_keep[lane] = (4'(lane) >= start_offset_next);
-              end
-              slot_open[slot] = 1'b1;
-              open_index = 4'(slot * SLOT_BYTES) | start_offset_next;
-              frame_state_next = FRAME_OPEN;
-              poison_next = 1'b0;
-            end else if (frame_state_next == FRAME_OPEN) begin
-              slot_keep = '1;
-            end
-            if ((frame_state_next == FRAME_OPEN) && (block_class[slot] == CLASS_INVALID)) begin
-              poison_next = 1'b1;
-            end
-          end
-          CLASS_TERMINATE: begin
-            // A terminate straight after the start opens nothing, whatever bytes it carries,
-            // because the frame's first byte must come in a data block.
-            if (frame_state_next == FRAME_OPEN) begin
-              for (int unsigned lane = 0; lane < SLOT_BYTES; lane++) begin
-                slot_keep[lane] = (4'(lane) < term_bytes[slot]);
-              end
-              slot_end[slot] = 1'b1;
-            end
-            frame_state_next = FRAME_IDLE;
-          end
-          CLASS_START: begin
-            if (frame_state_next == FRAME_OPEN) begin
-              slot_end[slot] = 1'b1;
-              poison_next = 1'b1;
-              sequence_error = 1'b1;
-            end
-            frame_state_next  = FRAME_PREAMBLE;
-            start_offset_next = start_lane[slot];
-          end
-          CLASS_CONTROL: begin
-            if (frame_state_next == FRAME_OPEN) begin
-              slot_end[slot] = 1'b1;
-              poison_next = 1'b1;
-              sequence_error = 1'b1;
-            end
-            frame_state_next = FRAME_IDLE;
-          end
-          default: begin
-            frame_state_next = FRAME_IDLE;
-          end
-        endcase
-      end
-      beat_next.keep[slot*SLOT_BYTES+:SLOT_BYTES] = slot_keep;
+    first_step = frame_step(state_in, start_offset, poison, slot_live[0], block_class[0],
+                            start_lane[0], term_bytes[0]);
+    from_idle = frame_step(
+      FRAME_IDLE,
+      first_step.offset,
+      first_step.poison,
+      slot_live[1],
+      block_class[1],
+      start_lane[1],
+      term_bytes[1]
+    );
+    from_preamble = frame_step(
+      FRAME_PREAMBLE,
+      first_step.offset,
+      first_step.poison,
+      slot_live[1],
+      block_class[1],
+      start_lane[1],
+      term_bytes[1]
+    );
+    from_open = frame_step(
+      FRAME_OPEN,
+      first_step.offset,
+      first_step.poison,
+      slot_live[1],
+      block_class[1],
+      start_lane[1],
+      term_bytes[1]
+    );
+    case (first_step.state)
+      FRAME_IDLE: second_step = from_idle;
+      FRAME_PREAMBLE: second_step = from_preamble;
+      FRAME_OPEN: second_step = from_open;
+      default: second_step = from_idle;
+    endcase
+
+    frame_state_next = second_step.state;
+    start_offset_next = second_step.offset;
+    poison_next = second_step.poison;
+    sequence_error = first_step.sequence_error || second_step.sequence_error;
+    slot_open = {second_step.opens, first_step.opens};
+    slot_end = {second_step.ends, first_step.ends};
+    if (first_step.opens) begin
+      open_index = start_offset;
+    end else if (second_step.opens) begin
+      open_index = 4'(SLOT_BYTES) | first_step.offset;
+    end else begin
+      open_index = '0;
     end
+
+    beat_next = '0;
+    beat_next.data = slot_data;
+    beat_next.keep = {second_step.keep, first_step.keep};
+    beat_next.stamp[0] = slot_active[0] ? in_blk[0].stamp : in_blk[1].stamp;
+    beat_next.stamp[1] = slot_active[1] ? in_blk[1].stamp : in_blk[0].stamp;
 
     // Two boundaries in one beat are either an open in slot 0 and an end in slot 1, or an end at a
     // start in slot 0 and an open in slot 1, which is the close. Either way poison_next belongs to
     // the frame open after the beat or, with none open, to the frame that ended in it.
-    beat_next.valid = beat_next.valid || lost;
+    beat_next.valid = (|slot_active) || lost;
     beat_next.close = slot_end[0] && slot_open[1];
     beat_next.sof = |slot_open;
     beat_next.sof_idx = open_index;
