@@ -117,6 +117,117 @@ module af_rx_decode
     return step;
   endfunction
 
+  // the block's kind and lanes, with the sync header applied
+  typedef struct packed {
+    block_class_e kind;
+    logic [3:0]   start_at;
+    logic [3:0]   end_bytes;
+  } block_decode_t;
+
+  function automatic logic [PAYLOAD_W-1:0] descramble(input logic [PAYLOAD_W-1:0] scrambled,
+                                                      input logic [SCRAMBLER_W-1:0] held);
+    logic [SCRAMBLER_W+PAYLOAD_W-1:0] stream;
+    logic [PAYLOAD_W-1:0] bits;
+    stream = {scrambled, held};
+    for (int unsigned bit_index = 0; bit_index < PAYLOAD_W; bit_index++) begin
+      bits[bit_index] = stream[SCRAMBLER_W+bit_index]
+                      ^ stream[SCRAMBLER_W-SCRAMBLER_TAP+bit_index]
+                      ^ stream[bit_index];
+    end
+    return bits;
+  endfunction
+
+  function automatic block_decode_t classify(input logic [1:0] header,
+                                             input logic [PAYLOAD_W-1:0] bits);
+    block_decode_t decode;
+    logic [7:0] block_type;
+    logic [CODES-1:0] code_bad;
+    logic [CODES-1:0] code_used;
+    logic [CODES-1:0][CODE_W-1:0] idle_codes;
+
+    block_type = bits[7:0];
+    idle_codes = codes_t'(bits[PAYLOAD_W-1:8]);
+    decode = '0;
+    decode.kind = CLASS_CONTROL;
+    code_used = '0;
+
+    // control code j sits at payload bit 8 + 7j in idle and terminate blocks alike
+    case (block_type)
+      BT_IDLE: begin
+        code_used = '1;
+      end
+      BT_O4, BT_O0, BT_O0_O4: begin
+        decode.kind = CLASS_CONTROL;
+      end
+      BT_S0: begin
+        decode.kind = CLASS_START;
+      end
+      BT_S4, BT_O0_S4: begin
+        decode.kind = CLASS_START;
+        decode.start_at = LANE4_OFFSET;
+      end
+      BT_T0: begin
+        decode.kind = CLASS_TERMINATE;
+        decode.end_bytes = 4'd0;
+        code_used = 8'b1111_1110;
+      end
+      BT_T1: begin
+        decode.kind = CLASS_TERMINATE;
+        decode.end_bytes = 4'd1;
+        code_used = 8'b1111_1100;
+      end
+      BT_T2: begin
+        decode.kind = CLASS_TERMINATE;
+        decode.end_bytes = 4'd2;
+        code_used = 8'b1111_1000;
+      end
+      BT_T3: begin
+        decode.kind = CLASS_TERMINATE;
+        decode.end_bytes = 4'd3;
+        code_used = 8'b1111_0000;
+      end
+      BT_T4: begin
+        decode.kind = CLASS_TERMINATE;
+        decode.end_bytes = 4'd4;
+        code_used = 8'b1110_0000;
+      end
+      BT_T5: begin
+        decode.kind = CLASS_TERMINATE;
+        decode.end_bytes = 4'd5;
+        code_used = 8'b1100_0000;
+      end
+      BT_T6: begin
+        decode.kind = CLASS_TERMINATE;
+        decode.end_bytes = 4'd6;
+        code_used = 8'b1000_0000;
+      end
+      BT_T7: begin
+        decode.kind = CLASS_TERMINATE;
+        decode.end_bytes = 4'd7;
+      end
+      default: begin
+        decode.kind = CLASS_INVALID;
+      end
+    endcase
+
+    // idle and terminate codes must be /I/ or /E/
+    for (int unsigned code = 0; code < CODES; code++) begin
+      code_bad[code] = code_used[code]
+                     && (idle_codes[code] != CC_IDLE)
+                     && (idle_codes[code] != CC_ERROR);
+    end
+    if (|code_bad) begin
+      decode.kind = CLASS_INVALID;
+    end
+
+    if (header == SYNC_DATA) begin
+      decode.kind = CLASS_DATA;
+    end else if (header != SYNC_CTRL) begin
+      decode.kind = CLASS_INVALID;
+    end
+    return decode;
+  endfunction
+
   logic [SCRAMBLER_W-1:0] history;
   logic [SCRAMBLER_W-1:0] history_next;
   frame_state_e frame_state;
@@ -130,6 +241,9 @@ module af_rx_decode
 
   logic [SLOTS-1:0] slot_active;
   logic [SLOTS-1:0][PAYLOAD_W-1:0] payload;
+  logic [1:0][PAYLOAD_W-1:0] second_payload;
+  block_decode_t [1:0] second_decode;
+  block_decode_t [SLOTS-1:0] slot_decode;
   logic [BEAT_SLOT_BYTES-1:0][7:0] slot_data;
   block_class_e [SLOTS-1:0] block_class;
   logic [SLOTS-1:0][3:0] start_lane;
@@ -149,19 +263,12 @@ module af_rx_decode
 
   // descrambler
   always_comb begin
-    logic [SCRAMBLER_W+PAYLOAD_W-1:0] stream;
     history_next = history;
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       slot_active[slot] = in_blk[slot].valid && link_up;
-      stream = {in_blk[slot].block[BLOCK_W-1:2], history_next};
-      for (int unsigned bit_index = 0; bit_index < PAYLOAD_W; bit_index++) begin
-        payload[slot][bit_index] = stream[SCRAMBLER_W+bit_index]
-                                 ^ stream[SCRAMBLER_W-SCRAMBLER_TAP+bit_index]
-                                 ^ stream[bit_index];
-      end
       // the history follows every valid block, so the first block after lock is clean
       if (in_blk[slot].valid) begin
-        history_next = stream[SCRAMBLER_W+PAYLOAD_W-1:PAYLOAD_W];
+        history_next = in_blk[slot].block[BLOCK_W-1:BLOCK_W-SCRAMBLER_W];
       end
     end
   end
@@ -178,99 +285,32 @@ module af_rx_decode
   assign seed_slot[0] = seed_first && link_up && !seeded && in_blk[0].valid;
   assign seed_slot[1] = seed_first && link_up && !seeded && in_blk[1].valid && !in_blk[0].valid;
 
+  // Slot 1 is descrambled and classified both after slot 0's block and after the held history,
+  // and slot 0's valid picks one late, to keep that valid off the classification.
+  always_comb begin
+    payload[0] = descramble(in_blk[0].block[BLOCK_W-1:2], history);
+    second_payload[0] = descramble(in_blk[1].block[BLOCK_W-1:2], history);
+    second_payload[1] =
+        descramble(in_blk[1].block[BLOCK_W-1:2], in_blk[0].block[BLOCK_W-1:BLOCK_W-SCRAMBLER_W]);
+    slot_decode[0] = classify(in_blk[0].block[1:0], payload[0]);
+    for (int unsigned candidate = 0; candidate < 2; candidate++) begin
+      second_decode[candidate] = classify(in_blk[1].block[1:0], second_payload[candidate]);
+    end
+    payload[1] = second_payload[in_blk[0].valid];
+    slot_decode[1] = second_decode[in_blk[0].valid];
+  end
+
   // block classification
   always_comb begin
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       logic [1:0] header;
-      logic [7:0] block_type;
-      logic [CODES-1:0] code_bad;
-      logic [CODES-1:0] code_used;
-      logic [CODES-1:0][CODE_W-1:0] idle_codes;
 
       header = in_blk[slot].block[1:0];
-      block_type = payload[slot][7:0];
-      idle_codes = codes_t'(payload[slot][PAYLOAD_W-1:8]);
-      block_class[slot] = CLASS_CONTROL;
-      start_lane[slot] = '0;
-      term_bytes[slot] = '0;
-      code_used = '0;
-
-      // control code j sits at payload bit 8 + 7j in idle and terminate blocks alike
-      case (block_type)
-        BT_IDLE: begin
-          code_used = '1;
-        end
-        BT_O4, BT_O0, BT_O0_O4: begin
-          block_class[slot] = CLASS_CONTROL;
-        end
-        BT_S0: begin
-          block_class[slot] = CLASS_START;
-        end
-        BT_S4, BT_O0_S4: begin
-          block_class[slot] = CLASS_START;
-          start_lane[slot]  = LANE4_OFFSET;
-        end
-        BT_T0: begin
-          block_class[slot] = CLASS_TERMINATE;
-          term_bytes[slot] = 4'd0;
-          code_used = 8'b1111_1110;
-        end
-        BT_T1: begin
-          block_class[slot] = CLASS_TERMINATE;
-          term_bytes[slot] = 4'd1;
-          code_used = 8'b1111_1100;
-        end
-        BT_T2: begin
-          block_class[slot] = CLASS_TERMINATE;
-          term_bytes[slot] = 4'd2;
-          code_used = 8'b1111_1000;
-        end
-        BT_T3: begin
-          block_class[slot] = CLASS_TERMINATE;
-          term_bytes[slot] = 4'd3;
-          code_used = 8'b1111_0000;
-        end
-        BT_T4: begin
-          block_class[slot] = CLASS_TERMINATE;
-          term_bytes[slot] = 4'd4;
-          code_used = 8'b1110_0000;
-        end
-        BT_T5: begin
-          block_class[slot] = CLASS_TERMINATE;
-          term_bytes[slot] = 4'd5;
-          code_used = 8'b1100_0000;
-        end
-        BT_T6: begin
-          block_class[slot] = CLASS_TERMINATE;
-          term_bytes[slot] = 4'd6;
-          code_used = 8'b1000_0000;
-        end
-        BT_T7: begin
-          block_class[slot] = CLASS_TERMINATE;
-          term_bytes[slot]  = 4'd7;
-        end
-        default: begin
-          block_class[slot] = CLASS_INVALID;
-        end
-      endcase
-
-      // idle and terminate codes must be /I/ or /E/
-      for (int unsigned code = 0; code < CODES; code++) begin
-        code_bad[code] = code_used[code]
-                       && (idle_codes[code] != CC_IDLE)
-                       && (idle_codes[code] != CC_ERROR);
-      end
-      if (|code_bad) begin
-        block_class[slot] = CLASS_INVALID;
-      end
-
+      block_class[slot] = slot_decode[slot].kind;
+      start_lane[slot] = slot_decode[slot].start_at;
+      term_bytes[slot] = slot_decode[slot].end_bytes;
       header_bad[slot] = (header != SYNC_DATA) && (header != SYNC_CTRL);
-      type_bad[slot]   = (header == SYNC_CTRL) && (block_class[slot] == CLASS_INVALID);
-      if (header == SYNC_DATA) begin
-        block_class[slot] = CLASS_DATA;
-      end else if (header_bad[slot]) begin
-        block_class[slot] = CLASS_INVALID;
-      end
+      type_bad[slot] = (header == SYNC_CTRL) && (block_class[slot] == CLASS_INVALID);
 
       // The seed block was descrambled with the history of a block that the deskew dropped, so
       // it counts nothing and the frame state passes over it as over an idle outside a frame.
