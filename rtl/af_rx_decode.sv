@@ -45,6 +45,189 @@ module af_rx_decode
     CLASS_INVALID = 3'd4
   } block_class_e;
 
+  // one slot's effect on the frame state
+  typedef struct packed {
+    frame_state_e state;
+    logic [3:0] offset;
+    logic poison;
+    logic [SLOT_BYTES-1:0] keep;
+    logic opens;
+    logic ends;
+    logic sequence_error;
+  } slot_step_t;
+
+  function automatic slot_step_t frame_step(
+      input frame_state_e state, input logic [3:0] offset, input logic poisoned, input logic active,
+      input block_class_e kind, input logic [3:0] start_at, input logic [3:0] end_bytes);
+    slot_step_t step;
+    step = '0;
+    step.state = state;
+    step.offset = offset;
+    step.poison = poisoned;
+    if (active) begin
+      case (kind)
+        CLASS_DATA, CLASS_INVALID: begin
+          if (state == FRAME_PREAMBLE) begin
+            for (int unsigned lane = 0; lane < SLOT_BYTES; lane++) begin
+              step.keep[lane] = (4'(lane) >= offset);
+            end
+            step.opens  = 1'b1;
+            step.state  = FRAME_OPEN;
+            step.poison = 1'b0;
+          end else if (state == FRAME_OPEN) begin
+            step.keep = '1;
+          end
+          if ((step.state == FRAME_OPEN) && (kind == CLASS_INVALID)) begin
+            step.poison = 1'b1;
+          end
+        end
+        CLASS_TERMINATE: begin
+          // A terminate straight after the start opens nothing, whatever bytes it carries,
+          // because the frame's first byte must come in a data block.
+          if (state == FRAME_OPEN) begin
+            for (int unsigned lane = 0; lane < SLOT_BYTES; lane++) begin
+              step.keep[lane] = (4'(lane) < end_bytes);
+            end
+            step.ends = 1'b1;
+          end
+          step.state = FRAME_IDLE;
+        end
+        CLASS_START: begin
+          if (state == FRAME_OPEN) begin
+            step.ends = 1'b1;
+            step.poison = 1'b1;
+            step.sequence_error = 1'b1;
+          end
+          step.state  = FRAME_PREAMBLE;
+          step.offset = start_at;
+        end
+        CLASS_CONTROL: begin
+          if (state == FRAME_OPEN) begin
+            step.ends = 1'b1;
+            step.poison = 1'b1;
+            step.sequence_error = 1'b1;
+          end
+          step.state = FRAME_IDLE;
+        end
+        default: begin
+          step.state = FRAME_IDLE;
+        end
+      endcase
+    end
+    return step;
+  endfunction
+
+  // the block's kind and lanes, with the sync header applied
+  typedef struct packed {
+    block_class_e kind;
+    logic [3:0]   start_at;
+    logic [3:0]   end_bytes;
+  } block_decode_t;
+
+  function automatic logic [PAYLOAD_W-1:0] descramble(input logic [PAYLOAD_W-1:0] scrambled,
+                                                      input logic [SCRAMBLER_W-1:0] held);
+    logic [SCRAMBLER_W+PAYLOAD_W-1:0] stream;
+    logic [PAYLOAD_W-1:0] bits;
+    stream = {scrambled, held};
+    for (int unsigned bit_index = 0; bit_index < PAYLOAD_W; bit_index++) begin
+      bits[bit_index] = stream[SCRAMBLER_W+bit_index]
+                      ^ stream[SCRAMBLER_W-SCRAMBLER_TAP+bit_index]
+                      ^ stream[bit_index];
+    end
+    return bits;
+  endfunction
+
+  function automatic block_decode_t classify(input logic [1:0] header,
+                                             input logic [PAYLOAD_W-1:0] bits);
+    block_decode_t decode;
+    logic [7:0] block_type;
+    logic [CODES-1:0] code_bad;
+    logic [CODES-1:0] code_used;
+    logic [CODES-1:0][CODE_W-1:0] idle_codes;
+
+    block_type = bits[7:0];
+    idle_codes = codes_t'(bits[PAYLOAD_W-1:8]);
+    decode = '0;
+    decode.kind = CLASS_CONTROL;
+    code_used = '0;
+
+    // control code j sits at payload bit 8 + 7j in idle and terminate blocks alike
+    case (block_type)
+      BT_IDLE: begin
+        code_used = '1;
+      end
+      BT_O4, BT_O0, BT_O0_O4: begin
+        decode.kind = CLASS_CONTROL;
+      end
+      BT_S0: begin
+        decode.kind = CLASS_START;
+      end
+      BT_S4, BT_O0_S4: begin
+        decode.kind = CLASS_START;
+        decode.start_at = LANE4_OFFSET;
+      end
+      BT_T0: begin
+        decode.kind = CLASS_TERMINATE;
+        decode.end_bytes = 4'd0;
+        code_used = 8'b1111_1110;
+      end
+      BT_T1: begin
+        decode.kind = CLASS_TERMINATE;
+        decode.end_bytes = 4'd1;
+        code_used = 8'b1111_1100;
+      end
+      BT_T2: begin
+        decode.kind = CLASS_TERMINATE;
+        decode.end_bytes = 4'd2;
+        code_used = 8'b1111_1000;
+      end
+      BT_T3: begin
+        decode.kind = CLASS_TERMINATE;
+        decode.end_bytes = 4'd3;
+        code_used = 8'b1111_0000;
+      end
+      BT_T4: begin
+        decode.kind = CLASS_TERMINATE;
+        decode.end_bytes = 4'd4;
+        code_used = 8'b1110_0000;
+      end
+      BT_T5: begin
+        decode.kind = CLASS_TERMINATE;
+        decode.end_bytes = 4'd5;
+        code_used = 8'b1100_0000;
+      end
+      BT_T6: begin
+        decode.kind = CLASS_TERMINATE;
+        decode.end_bytes = 4'd6;
+        code_used = 8'b1000_0000;
+      end
+      BT_T7: begin
+        decode.kind = CLASS_TERMINATE;
+        decode.end_bytes = 4'd7;
+      end
+      default: begin
+        decode.kind = CLASS_INVALID;
+      end
+    endcase
+
+    // idle and terminate codes must be /I/ or /E/
+    for (int unsigned code = 0; code < CODES; code++) begin
+      code_bad[code] = code_used[code]
+                     && (idle_codes[code] != CC_IDLE)
+                     && (idle_codes[code] != CC_ERROR);
+    end
+    if (|code_bad) begin
+      decode.kind = CLASS_INVALID;
+    end
+
+    if (header == SYNC_DATA) begin
+      decode.kind = CLASS_DATA;
+    end else if (header != SYNC_CTRL) begin
+      decode.kind = CLASS_INVALID;
+    end
+    return decode;
+  endfunction
+
   logic [SCRAMBLER_W-1:0] history;
   logic [SCRAMBLER_W-1:0] history_next;
   frame_state_e frame_state;
@@ -58,6 +241,9 @@ module af_rx_decode
 
   logic [SLOTS-1:0] slot_active;
   logic [SLOTS-1:0][PAYLOAD_W-1:0] payload;
+  logic [1:0][PAYLOAD_W-1:0] second_payload;
+  block_decode_t [1:0] second_decode;
+  block_decode_t [SLOTS-1:0] slot_decode;
   logic [BEAT_SLOT_BYTES-1:0][7:0] slot_data;
   block_class_e [SLOTS-1:0] block_class;
   logic [SLOTS-1:0][3:0] start_lane;
@@ -77,19 +263,12 @@ module af_rx_decode
 
   // descrambler
   always_comb begin
-    logic [SCRAMBLER_W+PAYLOAD_W-1:0] stream;
     history_next = history;
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       slot_active[slot] = in_blk[slot].valid && link_up;
-      stream = {in_blk[slot].block[BLOCK_W-1:2], history_next};
-      for (int unsigned bit_index = 0; bit_index < PAYLOAD_W; bit_index++) begin
-        payload[slot][bit_index] = stream[SCRAMBLER_W+bit_index]
-                                 ^ stream[SCRAMBLER_W-SCRAMBLER_TAP+bit_index]
-                                 ^ stream[bit_index];
-      end
       // the history follows every valid block, so the first block after lock is clean
       if (in_blk[slot].valid) begin
-        history_next = stream[SCRAMBLER_W+PAYLOAD_W-1:PAYLOAD_W];
+        history_next = in_blk[slot].block[BLOCK_W-1:BLOCK_W-SCRAMBLER_W];
       end
     end
   end
@@ -106,99 +285,32 @@ module af_rx_decode
   assign seed_slot[0] = seed_first && link_up && !seeded && in_blk[0].valid;
   assign seed_slot[1] = seed_first && link_up && !seeded && in_blk[1].valid && !in_blk[0].valid;
 
+  // Slot 1 is descrambled and classified both after slot 0's block and after the held history,
+  // and slot 0's valid picks one late, to keep that valid off the classification.
+  always_comb begin
+    payload[0] = descramble(in_blk[0].block[BLOCK_W-1:2], history);
+    second_payload[0] = descramble(in_blk[1].block[BLOCK_W-1:2], history);
+    second_payload[1] =
+        descramble(in_blk[1].block[BLOCK_W-1:2], in_blk[0].block[BLOCK_W-1:BLOCK_W-SCRAMBLER_W]);
+    slot_decode[0] = classify(in_blk[0].block[1:0], payload[0]);
+    for (int unsigned candidate = 0; candidate < 2; candidate++) begin
+      second_decode[candidate] = classify(in_blk[1].block[1:0], second_payload[candidate]);
+    end
+    payload[1] = second_payload[in_blk[0].valid];
+    slot_decode[1] = second_decode[in_blk[0].valid];
+  end
+
   // block classification
   always_comb begin
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       logic [1:0] header;
-      logic [7:0] block_type;
-      logic [CODES-1:0] code_bad;
-      logic [CODES-1:0] code_used;
-      logic [CODES-1:0][CODE_W-1:0] idle_codes;
 
       header = in_blk[slot].block[1:0];
-      block_type = payload[slot][7:0];
-      idle_codes = codes_t'(payload[slot][PAYLOAD_W-1:8]);
-      block_class[slot] = CLASS_CONTROL;
-      start_lane[slot] = '0;
-      term_bytes[slot] = '0;
-      code_used = '0;
-
-      // control code j sits at payload bit 8 + 7j in idle and terminate blocks alike
-      case (block_type)
-        BT_IDLE: begin
-          code_used = '1;
-        end
-        BT_O4, BT_O0, BT_O0_O4: begin
-          block_class[slot] = CLASS_CONTROL;
-        end
-        BT_S0: begin
-          block_class[slot] = CLASS_START;
-        end
-        BT_S4, BT_O0_S4: begin
-          block_class[slot] = CLASS_START;
-          start_lane[slot]  = LANE4_OFFSET;
-        end
-        BT_T0: begin
-          block_class[slot] = CLASS_TERMINATE;
-          term_bytes[slot] = 4'd0;
-          code_used = 8'b1111_1110;
-        end
-        BT_T1: begin
-          block_class[slot] = CLASS_TERMINATE;
-          term_bytes[slot] = 4'd1;
-          code_used = 8'b1111_1100;
-        end
-        BT_T2: begin
-          block_class[slot] = CLASS_TERMINATE;
-          term_bytes[slot] = 4'd2;
-          code_used = 8'b1111_1000;
-        end
-        BT_T3: begin
-          block_class[slot] = CLASS_TERMINATE;
-          term_bytes[slot] = 4'd3;
-          code_used = 8'b1111_0000;
-        end
-        BT_T4: begin
-          block_class[slot] = CLASS_TERMINATE;
-          term_bytes[slot] = 4'd4;
-          code_used = 8'b1110_0000;
-        end
-        BT_T5: begin
-          block_class[slot] = CLASS_TERMINATE;
-          term_bytes[slot] = 4'd5;
-          code_used = 8'b1100_0000;
-        end
-        BT_T6: begin
-          block_class[slot] = CLASS_TERMINATE;
-          term_bytes[slot] = 4'd6;
-          code_used = 8'b1000_0000;
-        end
-        BT_T7: begin
-          block_class[slot] = CLASS_TERMINATE;
-          term_bytes[slot]  = 4'd7;
-        end
-        default: begin
-          block_class[slot] = CLASS_INVALID;
-        end
-      endcase
-
-      // idle and terminate codes must be /I/ or /E/
-      for (int unsigned code = 0; code < CODES; code++) begin
-        code_bad[code] = code_used[code]
-                       && (idle_codes[code] != CC_IDLE)
-                       && (idle_codes[code] != CC_ERROR);
-      end
-      if (|code_bad) begin
-        block_class[slot] = CLASS_INVALID;
-      end
-
+      block_class[slot] = slot_decode[slot].kind;
+      start_lane[slot] = slot_decode[slot].start_at;
+      term_bytes[slot] = slot_decode[slot].end_bytes;
       header_bad[slot] = (header != SYNC_DATA) && (header != SYNC_CTRL);
-      type_bad[slot]   = (header == SYNC_CTRL) && (block_class[slot] == CLASS_INVALID);
-      if (header == SYNC_DATA) begin
-        block_class[slot] = CLASS_DATA;
-      end else if (header_bad[slot]) begin
-        block_class[slot] = CLASS_INVALID;
-      end
+      type_bad[slot] = (header == SYNC_CTRL) && (block_class[slot] == CLASS_INVALID);
 
       // The seed block was descrambled with the history of a block that the deskew dropped, so
       // it counts nothing and the frame state passes over it as over an idle outside a frame.
@@ -218,91 +330,86 @@ module af_rx_decode
     end
   end
 
-  // frame state, slot 0 then slot 1
+  // Frame state, slot 0 then slot 1. Slot 1 is stepped from each state that slot 0 can leave and
+  // slot 0's result picks one, so the two slots are decoded side by side rather than in series.
   always_comb begin
-    logic [SLOT_BYTES-1:0] slot_keep;
+    frame_state_e state_in;
+    logic [SLOTS-1:0] slot_live;
+    slot_step_t first_step;
+    slot_step_t from_idle;
+    slot_step_t from_preamble;
+    slot_step_t from_open;
+    slot_step_t second_step;
 
-    frame_state_next = frame_state;
-    start_offset_next = start_offset;
-    poison_next = poison;
-    sequence_error = 1'b0;
     receive = link_up && enable;
     lost = !receive && (frame_state == FRAME_OPEN);
-    slot_open = '0;
-    slot_end = '0;
-    open_index = '0;
-
-    beat_next = '0;
-    beat_next.valid = |slot_active;
-    beat_next.data = slot_data;
-    beat_next.stamp[0] = slot_active[0] ? in_blk[0].stamp : in_blk[1].stamp;
-    beat_next.stamp[1] = slot_active[1] ? in_blk[1].stamp : in_blk[0].stamp;
 
     // link loss or disable closes the open frame and drops a pending start
-    if (!receive) begin
-      frame_state_next = FRAME_IDLE;
+    state_in = receive ? frame_state : FRAME_IDLE;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      slot_live[slot] = slot_active[slot] && receive && !seed_slot[slot];
     end
 
-    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      slot_keep = '0;
-      if (slot_active[slot] && receive && !seed_slot[slot]) begin
-        case (block_class[slot])
-          CLASS_DATA, CLASS_INVALID: begin
-            if (frame_state_next == FRAME_PREAMBLE) begin
-              for (int unsigned lane = 0; lane < SLOT_BYTES; lane++) begin
-                slot_keep[lane] = (4'(lane) >= start_offset_next);
-              end
-              slot_open[slot] = 1'b1;
-              open_index = 4'(slot * SLOT_BYTES) | start_offset_next;
-              frame_state_next = FRAME_OPEN;
-              poison_next = 1'b0;
-            end else if (frame_state_next == FRAME_OPEN) begin
-              slot_keep = '1;
-            end
-            if ((frame_state_next == FRAME_OPEN) && (block_class[slot] == CLASS_INVALID)) begin
-              poison_next = 1'b1;
-            end
-          end
-          CLASS_TERMINATE: begin
-            // A terminate straight after the start opens nothing, whatever bytes it carries,
-            // because the frame's first byte must come in a data block.
-            if (frame_state_next == FRAME_OPEN) begin
-              for (int unsigned lane = 0; lane < SLOT_BYTES; lane++) begin
-                slot_keep[lane] = (4'(lane) < term_bytes[slot]);
-              end
-              slot_end[slot] = 1'b1;
-            end
-            frame_state_next = FRAME_IDLE;
-          end
-          CLASS_START: begin
-            if (frame_state_next == FRAME_OPEN) begin
-              slot_end[slot] = 1'b1;
-              poison_next = 1'b1;
-              sequence_error = 1'b1;
-            end
-            frame_state_next  = FRAME_PREAMBLE;
-            start_offset_next = start_lane[slot];
-          end
-          CLASS_CONTROL: begin
-            if (frame_state_next == FRAME_OPEN) begin
-              slot_end[slot] = 1'b1;
-              poison_next = 1'b1;
-              sequence_error = 1'b1;
-            end
-            frame_state_next = FRAME_IDLE;
-          end
-          default: begin
-            frame_state_next = FRAME_IDLE;
-          end
-        endcase
-      end
-      beat_next.keep[slot*SLOT_BYTES+:SLOT_BYTES] = slot_keep;
+    first_step = frame_step(state_in, start_offset, poison, slot_live[0], block_class[0],
+                            start_lane[0], term_bytes[0]);
+    from_idle = frame_step(
+      FRAME_IDLE,
+      first_step.offset,
+      first_step.poison,
+      slot_live[1],
+      block_class[1],
+      start_lane[1],
+      term_bytes[1]
+    );
+    from_preamble = frame_step(
+      FRAME_PREAMBLE,
+      first_step.offset,
+      first_step.poison,
+      slot_live[1],
+      block_class[1],
+      start_lane[1],
+      term_bytes[1]
+    );
+    from_open = frame_step(
+      FRAME_OPEN,
+      first_step.offset,
+      first_step.poison,
+      slot_live[1],
+      block_class[1],
+      start_lane[1],
+      term_bytes[1]
+    );
+    case (first_step.state)
+      FRAME_IDLE: second_step = from_idle;
+      FRAME_PREAMBLE: second_step = from_preamble;
+      FRAME_OPEN: second_step = from_open;
+      default: second_step = from_idle;
+    endcase
+
+    frame_state_next = second_step.state;
+    start_offset_next = second_step.offset;
+    poison_next = second_step.poison;
+    sequence_error = first_step.sequence_error || second_step.sequence_error;
+    slot_open = {second_step.opens, first_step.opens};
+    slot_end = {second_step.ends, first_step.ends};
+    if (first_step.opens) begin
+      open_index = start_offset;
+    end else if (second_step.opens) begin
+      open_index = 4'(SLOT_BYTES) | first_step.offset;
+    end else begin
+      open_index = '0;
     end
+
+    beat_next = '0;
+    beat_next.data = slot_data;
+    beat_next.keep = {second_step.keep, first_step.keep};
+    beat_next.stamp[0] = slot_active[0] ? in_blk[0].stamp : in_blk[1].stamp;
+    beat_next.stamp[1] = slot_active[1] ? in_blk[1].stamp : in_blk[0].stamp;
 
     // Two boundaries in one beat are either an open in slot 0 and an end in slot 1, or an end at a
     // start in slot 0 and an open in slot 1, which is the close. Either way poison_next belongs to
     // the frame open after the beat or, with none open, to the frame that ended in it.
-    beat_next.valid = beat_next.valid || lost;
+    beat_next.valid = (|slot_active) || lost;
     beat_next.close = slot_end[0] && slot_open[1];
     beat_next.sof = |slot_open;
     beat_next.sof_idx = open_index;
