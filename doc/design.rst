@@ -235,6 +235,14 @@ block is a constant, and the fire register drives it straight into the output st
 RAM read starts from the compare stage, because the template index is in the table entry, so the
 first data beat is ready one cycle after the fire. The requirement is 16 cycles in every mode.
 
+The decode stage handles two blocks in one cycle without putting slot 1 behind slot 0. Slot 1 is
+descrambled and classified both with the history that slot 0's block leaves and with the held
+history, and slot 0's valid picks one. Its effect on the frame state is worked out for each state
+that slot 0 can leave, and slot 0's result picks one. The FCS check advances the held remainder by
+every byte count at once and picks the initial value for a frame start only after those products,
+so the start mark stays off the deep XOR trees. The byte count is read from the first and last
+frame byte of the beat.
+
 In 40GBASE-R the start block of a fast-path order normally waits in the output stage's block FIFO
 for the two blocks of lead that the start rule asks for (see Transmit). The framer's first two data
 blocks reach the FIFO one and two cycles after the fire, so the lead is there for the round two
