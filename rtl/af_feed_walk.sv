@@ -1,13 +1,12 @@
 // Feed message walk: follows the length prefixes of a UDP payload from payload offset 8
 //
 // Each step reads one length prefix in the beat and moves the next start on by it, and a message
-// whose type byte is in the beat is given out with its start and length. A length split over two
-// beats keeps its low byte, and a type byte that falls in a later beat than its length waits
-// there. A short length, or a message or length field that runs past the payload end, stops the
-// walk for the rest of the frame. Each length is worked out for every lane at once, and the
-// registered position or the previous length picks one, so the beat's data meets only adds,
-// compares and picks. The payload end is kept as a position in the beat, so the lane candidates
-// are checked against a register rather than against a room left by an earlier length.
+// whose type byte is in the beat is given out with its start and length. Each length is worked
+// out for every lane at once and picked by the registered lane, so the beat's data meets only
+// adds, compares and picks. The positions move on every readable length, while the checks against
+// the payload end and the message minimum only stop the walk. Positions and the payload end are
+// registered relative to the beat they were found in, beside its byte count, which the next beat
+// subtracts from registers.
 module af_feed_walk
   import af_pkg::*;
 #(
@@ -83,9 +82,7 @@ module af_feed_walk
     return {value[ROOM_W:LOW_W], low[LOW_W-1:0]};
   endfunction
 
-  // Lane of the length high byte for a next start at rel, decoded beside each value of rel so the
-  // late pick between them is the last step. The beat's byte count is only compared, never
-  // subtracted, in the version for a position still relative to this beat.
+  // lane of the length high byte for a next start at rel
   function automatic logic [BEAT_BYTES-1:0] hot_of(input len_t rel);
     for (int j = 0; j < int'(BEAT_BYTES); j++) begin
       hot_of[j] = (rel + len_t'(1)) == len_t'(j);
@@ -98,10 +95,23 @@ module af_feed_walk
     end
   endfunction
 
-  function automatic logic [BEAT_BYTES-1:0] hot_after(input len_t rel, input logic [IDX_W:0] bytes);
+  // Lane of the byte ahead of rel once the beat has moved on by bytes. The count is only
+  // compared, never subtracted, so the lanes come from the registers in one step.
+  function automatic logic [BEAT_BYTES-1:0] hot_after(input len_t rel, input logic [IDX_W:0] bytes,
+                                                      input len_t ahead);
     for (int j = 0; j < int'(BEAT_BYTES); j++) begin
-      hot_after[j] = (rel + len_t'(1) - len_t'(j)) == len_t'(bytes);
+      hot_after[j] = (rel + ahead - len_t'(j)) == len_t'(bytes);
     end
+  endfunction
+
+  // A beat moves a position back by BEAT_BYTES at most, so only the low bits wait on the beat's
+  // byte count and the high bits are taken from a copy one down.
+  function automatic len_t beat_back(input len_t position, input logic [IDX_W:0] bytes);
+    logic [LOW_W:0] low;
+    logic [LEN_W-LOW_W-1:0] high;
+    low  = {1'b0, position[LOW_W-1:0]} - {1'b0, bytes};
+    high = position[LEN_W-1:LOW_W];
+    return {low[LOW_W] ? high - 1'b1 : high, low[LOW_W-1:0]};
   endfunction
 
   function automatic logic [BEAT_BYTES-1:0] lanes_from(input len_t rel);
@@ -133,7 +143,7 @@ module af_feed_walk
   logic active_q;
   len_t next_q;
   len_t rel_q;
-  logic [BEAT_BYTES-1:0] hot_q;
+  logic [IDX_W:0] bytes_q;
   logic have_lo_q;
   logic [7:0] lo_q;
   logic ptype_q;
@@ -160,7 +170,6 @@ module af_feed_walk
   len_t pstart_d;
   len_t plen_d;
   len_t rel_d;
-  logic [BEAT_BYTES-1:0] hot_d;
   end_t end_d;
   logic at_end_d;
   logic at_last_d;
@@ -173,9 +182,13 @@ module af_feed_walk
   logic [BEAT_BYTES-1:0] head_fit_last;
   high_t end_up;
   high_t end_down;
-  end_t head_end_at;
-  high_t head_end_up;
-  high_t head_end_down;
+  logic [BEAT_BYTES-1:0] udp_lane;
+  logic [BEAT_BYTES-1:0][15:0] udp_at;
+  logic [15:0] head_len;
+  logic head_empty;
+  logic head_one;
+  end_t head_end_here;
+  end_t end_now;
   end_t [BEAT_BYTES:0] lane_room;
   logic lo_taken;
   logic [7:0] lo_seen;
@@ -185,8 +198,8 @@ module af_feed_walk
   // so a single-step walk does nothing in its first beat and then works from its own registers
   // alone. A two-step walk starts its first beat on the registered form of the walk flag, which
   // leaves out only the keep of the UDP length byte. When that byte is not kept, no lane of the
-  // walk is either (p_early_start). Until the walk starts, its position registers follow payload
-  // offset 8, so the steps always start from them (p_head_loaded).
+  // walk is either (p_early_start). Until the walk starts, its steps take payload offset 8 and
+  // its lane from the header registers.
   always_comb begin
     first = !started_q;
     if (STEPS == 1) begin
@@ -197,12 +210,14 @@ module af_feed_walk
       bound = first ? pay_len : pay_len_q;
     end
     start_next = next_q;
-    start_rel  = rel_q;
-    start_lane = hot_at(rel_q);
     if (first) begin
+      start_rel  = head_rel;
+      start_lane = hot_at(head_rel);
       start_end  = (start_lane & head_end) != '0;
       start_last = (start_lane & head_last) != '0;
     end else begin
+      start_rel  = beat_back(rel_q, bytes_q);
+      start_lane = hot_after(rel_q, bytes_q, 0);
       start_end  = at_end_q;
       start_last = at_last_q;
     end
@@ -219,8 +234,7 @@ module af_feed_walk
   logic [BEAT_BYTES-1:0] cand_last;
   len_t [BEAT_BYTES-1:0] lane_pos;
   len_t [BEAT_BYTES-1:0] cand_next;
-  len_t [BEAT_BYTES-1:0] cand_rel;
-  logic [BEAT_BYTES-1:0][BEAT_BYTES-1:0] cand_hot;
+  len_t [BEAT_BYTES-1:0] cand_pos;
   logic [BEAT_BYTES-1:0][BEAT_BYTES-1:0] cand_lo_hot;
   logic [BEAT_BYTES-1:0][BEAT_BYTES-1:0] cand_hi_hot;
   logic [BEAT_BYTES-1:0][BEAT_BYTES-1:0] cand_type_hot;
@@ -242,23 +256,20 @@ module af_feed_walk
   logic first_last;
   len_t first_next;
   len_t first_rel;
-  logic [BEAT_BYTES-1:0] first_lanes;
 
   always_comb begin
     // Once started, the walk keeps the payload end as a position in the beat, so each lane's next
     // start is compared with a register. The first beat of a two-step walk takes the checks of
     // the UDP length instead. Lane 0 takes a low byte held from the previous beat.
-    first_hot = hot_q;
-    // the payload end in the first beat, from the room after the packet header
-    head_end_at = {first_room[ROOM_W-1], first_room} + end_t'(head_rel);
-    head_end_up = head_end_at[ROOM_W:LOW_W] + high_t'(1);
-    head_end_down = head_end_at[ROOM_W:LOW_W] - high_t'(1);
+    first_hot = first ? head_lane : hot_after(rel_q, bytes_q, 1);
 
-    // room for a start at lane j - 1
+    // room for a start at lane j - 1, with the byte count of the beat before
     end_up = end_q[ROOM_W:LOW_W] + high_t'(1);
     end_down = end_q[ROOM_W:LOW_W] - high_t'(1);
+    end_now = end_step(end_q, end_up, end_down, -signed'((LOW_W + 2)'(bytes_q)));
     for (int j = 0; j <= int'(BEAT_BYTES); j++) begin
-      lane_room[j] = end_step(end_q, end_up, end_down, (LOW_W + 2)'(1 - j));
+      lane_room[j] =
+          end_step(end_q, end_up, end_down, (LOW_W + 2)'(1 - j) - signed'((LOW_W + 2)'(bytes_q)));
     end
     for (int j = 0; j < int'(BEAT_BYTES); j++) begin
       cand_len[j]   = {data[j], (j == 0) ? lo_q : data[(j+int'(BEAT_BYTES)-1)%int'(BEAT_BYTES)]};
@@ -268,8 +279,7 @@ module af_feed_walk
       cand_last[j]  = !lane_room[j+1][ROOM_W] && (cand_len[j] == 16'(lane_room[j+1][ROOM_W-1:0]));
       lane_pos[j]   = offset + len_t'(j) - len_t'(1);
       cand_next[j]  = lane_pos[j] + len_t'(cand_len[j]);
-      cand_rel[j]   = (len_t'(j) - len_t'(1) - len_t'(beat_bytes)) + len_t'(cand_len[j]);
-      cand_hot[j]   = hot_of(cand_rel[j]);
+      cand_pos[j]   = len_t'(cand_len[j]) + len_t'(j) - len_t'(1);
 
       // A length of MSG_MIN or more puts the next start's bytes in lane k when it equals the
       // distance to k, so each lane is a compare with a constant and needs no add. A shorter
@@ -326,7 +336,6 @@ module af_feed_walk
     first_last  = 1'b0;
     first_next  = '0;
     first_rel   = '0;
-    first_lanes = '0;
     for (int j = 0; j < int'(BEAT_BYTES); j++) begin
       first_len   = first_len | (first_hot[j] ? cand_len[j] : '0);
       first_short = first_short | (first_hot[j] && cand_short[j]);
@@ -334,8 +343,7 @@ module af_feed_walk
       first_end   = first_end | (first_hot[j] && cand_end[j]);
       first_last  = first_last | (first_hot[j] && cand_last[j]);
       first_next  = first_next | (first_hot[j] ? cand_next[j] : '0);
-      first_rel   = first_rel | (first_hot[j] ? cand_rel[j] : '0);
-      first_lanes = first_lanes | (first_hot[j] ? cand_hot[j] : '0);
+      first_rel   = first_rel | (first_hot[j] ? cand_pos[j] : '0);
     end
 
     if (STEPS > 1 && first) begin
@@ -351,6 +359,25 @@ module af_feed_walk
   // keeps the header's byte select and the room subtract off the first step. The checks against
   // HEAD_ROOM_MAX cover a UDP length whose payload is clamped to the length range.
   always_comb begin
+    for (int u = 0; u < int'(BEAT_BYTES); u++) begin
+      udp_at[u] = {(u > 0) ? data[(u+int'(BEAT_BYTES)-1)%int'(BEAT_BYTES)] : udp_len_hi, data[u]};
+    end
+
+    // The payload end for the next beat is taken from the UDP length picked at its own lane, a
+    // register compare, rather than from the header view, whose select waits on the keep.
+    udp_lane = hot_at(head_rel - len_t'(HEAD_GAP));
+    head_len = '0;
+    for (int u = 0; u < int'(BEAT_BYTES); u++) begin
+      head_len = head_len | (udp_lane[u] ? udp_at[u] : '0);
+    end
+    head_empty = head_len == 16'(UDP_HDR + FEED_HDR);
+    head_one   = head_len == 16'(UDP_HDR + FEED_HDR + 1);
+    if (head_len > 16'(UDP_HDR + FEED_HDR + HEAD_ROOM_MAX)) begin
+      head_end_here = end_t'(head_rel) + end_t'(HEAD_ROOM_MAX);
+    end else begin
+      head_end_here = end_t'(head_rel) - end_t'(UDP_HDR + FEED_HDR) + end_t'(head_len);
+    end
+
     for (int j = 0; j < int'(BEAT_BYTES); j++) begin
       logic [15:0] length;
       logic big;
@@ -363,10 +390,8 @@ module af_feed_walk
       head_fit_end[j] = 1'b0;
       head_fit_last[j] = 1'b0;
       if (j >= int'(HEAD_GAP)) begin
-        head_udp[j] = {
-          (j > int'(HEAD_GAP)) ? data[j-int'(HEAD_GAP)-1] : udp_len_hi, data[j-int'(HEAD_GAP)]
-        };
-        head_end[j] = head_udp[j] == 16'(UDP_HDR + FEED_HDR);
+        head_udp[j]  = udp_at[j-int'(HEAD_GAP)];
+        head_end[j]  = head_udp[j] == 16'(UDP_HDR + FEED_HDR);
         head_last[j] = head_udp[j] == 16'(UDP_HDR + FEED_HDR + 1);
       end
       if ((j >= int'(HEAD_GAP)) && (j + 1 < int'(BEAT_BYTES))) begin
@@ -420,217 +445,242 @@ module af_feed_walk
   // length costs picks rather than byte selects by a computed index. The first beat of a
   // two-step walk never reaches a second length (p_first_steps), which keeps the UDP length of
   // that beat off the later steps.
+  //
+  // The positions, the held low byte and the pending start move on every readable length, even
+  // one that stops the walk, so their wide picks wait only on the keep and the length bytes. The
+  // checks against the payload end and the message minimum then drive single bits alone: the walk
+  // flag, the pending type and the message flags. A stopped walk never reads its positions again,
+  // because only a new frame restarts it (p_stopped_walk).
+  logic [BEAT_BYTES-1:0] type_hot;
+  logic [BEAT_BYTES-1:0] second_hot;
+  logic lo_kept_first;
+  logic hi_kept_first;
+  logic type_kept_first;
+  logic lo_kept_second;
+  logic hi_kept_second;
+  logic type_kept_second;
+  logic lo_kept_third;
+  logic read_first;
+  logic read_second;
+  logic move_first;
+  logic move_second;
+  logic hold_low;
+  logic pend_here;
+  len_t pend_rel;
+  len_t second_len;
+  logic second_end_at;
+  logic second_last_at;
+  logic second_short_at;
+  logic second_over_at;
+  len_t first_start;
+  logic ok_first;
+  logic ok_second;
+  logic stop;
+  logic short_found;
+  logic trunc_found;
+
+  // positions and held bytes
   always_comb begin
-    logic run;
-    len_t rel;
-    logic [BEAT_BYTES-1:0] lo_hot;
-    logic [BEAT_BYTES-1:0] type_hot;
-    logic [BEAT_BYTES-1:0] hi_hot;
-    logic lo_kept;
-    logic hi_kept;
-    logic type_kept;
-    logic [7:0] lo_byte;
-    logic [NUM_MSG_TMPL-1:0] type_sel;
-    logic at_end;
-    logic at_last;
-    logic [15:0] length;
-    logic is_short;
-    logic is_over;
-    logic low_ok;
-    logic readable;
-    logic moved;
-    int unsigned slot;
+    first_start = first ? len_t'(FEED_HDR) : start_next;
+    type_hot = first ? hot_at(head_rel + len_t'(2)) : hot_after(rel_q, bytes_q, 2);
+    lo_kept_first = (start_lane & keep) != '0;
+    hi_kept_first = (first_hot & keep) != '0;
+    type_kept_first = (type_hot & keep) != '0;
+    read_first = (have_lo_q || lo_kept_first) && hi_kept_first;
+    move_first = run_start && read_first;
 
-    active_d = first ? on : active_q;
-    next_d = first ? len_t'(FEED_HDR) : start_next;
-    have_lo_d = have_lo_q;
-    lo_d = lo_q;
-    ptype_d = ptype_q;
-    pstart_d = pstart_q;
-    plen_d = plen_q;
-    msg_valid = '0;
-    msg_start = '0;
-    msg_len = '0;
-    msg_pick = '0;
-    msg_short = 1'b0;
-    msg_trunc = 1'b0;
-    overflow = 1'b0;
-    slot = 0;
-    length = '0;
-    is_short = 1'b0;
-    is_over = 1'b0;
-    low_ok = 1'b0;
-    readable = 1'b0;
-    moved = 1'b0;
-    lo_taken = 1'b0;
-    lo_seen = '0;
+    // a later step follows a whole length, so it never takes a held low byte
+    second_hot = lanes_pick(first_hot, cand_hi_hot);
+    lo_kept_second = (first_hot & after_lo_kept) != '0;
+    hi_kept_second = (first_hot & after_hi_kept) != '0;
+    type_kept_second = (first_hot & after_type_kept) != '0;
+    lo_kept_third = (first_hot & second_lo_kept) != '0;
+    read_second = (STEPS > 1) && !first && lo_kept_second && hi_kept_second;
+    move_second = move_first && read_second;
 
-    // type byte of a message whose length came in an earlier beat
-    rel = pstart_q + len_t'(2) - offset;
-    if (act && !sof && ptype_q && byte_here(rel, keep)) begin
-      msg_valid[slot] = 1'b1;
-      msg_start[slot] = pstart_d;
-      msg_len[slot] = plen_d;
-      msg_pick[slot] = type_pick(hot_at(rel), lane_pick);
-      slot = slot + 1;
-      ptype_d = 1'b0;
+    second_len = '0;
+    for (int j = 0; j < int'(BEAT_BYTES); j++) begin
+      second_len = second_len | (second_hot[j] ? len_t'(cand_len[j]) : '0);
     end
 
-    // length prefixes
-    run = run_start;
-    lo_hot = start_lane;
-    type_hot = hot_at(start_rel + len_t'(2));
-    hi_hot = first_hot;
-    lo_kept = (lo_hot & keep) != '0;
-    hi_kept = (hi_hot & keep) != '0;
-    type_kept = (type_hot & keep) != '0;
-    lo_byte = byte_pick(lo_hot, data);
-    type_sel = type_pick(type_hot, lane_pick);
-    // The next beat starts where this one ends, since only a start of frame leaves a gap. Until
-    // the walk starts, payload offset 8 can still move with the tags and the IHL, so its position
-    // for the next beat comes from the header instead.
-    if (first) begin
-      rel_d = head_next;
-      hot_d = head_hot;
+    // The next start is registered relative to this beat, with the beat's byte count beside it.
+    // The next beat subtracts the count from registers, which keeps the count, whose keep and
+    // start lane come late, off this beat's paths. Only a start of frame leaves a gap between
+    // beats. Until the walk starts, its steps take payload offset 8 from the header registers,
+    // because the tags and the IHL can still move it (p_head_moves).
+    if (move_second) begin
+      next_d = len_pick(second_hot, cand_next);
+      rel_d  = len_pick(second_hot, cand_pos);
+    end else if (move_first) begin
+      next_d = first_next;
+      rel_d  = first_rel;
     end else begin
-      rel_d = start_rel - len_t'(beat_bytes);
-      hot_d = hot_after(start_rel, beat_bytes);
+      next_d = first_start;
+      rel_d  = start_rel;
     end
-    at_end  = start_end;
-    at_last = start_last;
-    for (int step = 0; step < int'(STEPS); step++) begin
-      low_ok   = have_lo_d || lo_kept;
-      readable = low_ok && hi_kept && ((step == 0) || !first);
-      if (run) begin
-        if (at_end) begin
-          active_d = 1'b0;
-          run = 1'b0;
-        end else if (at_last) begin
-          if (lo_kept) begin
-            msg_trunc = 1'b1;
-            active_d  = 1'b0;
-          end
-          run = 1'b0;
-        end else if (readable) begin
-          // a later step follows a whole length, so it never takes a held low byte
-          if (step == 0) begin
-            length   = first_len;
-            is_short = first_short;
-            is_over  = first_over;
-          end else begin
-            length = '0;
-            for (int j = 0; j < int'(BEAT_BYTES); j++) begin
-              length = length | (hi_hot[j] ? cand_len[j] : '0);
-            end
-            is_short = (first_hot & second_short) != '0;
-            is_over  = (first_hot & second_over) != '0;
-          end
-          have_lo_d = 1'b0;
-          if (is_short) begin
-            msg_short = 1'b1;
-            active_d = 1'b0;
-            run = 1'b0;
-          end else if (is_over) begin
-            msg_trunc = 1'b1;
-            active_d = 1'b0;
-            run = 1'b0;
-          end else begin
-            if (type_kept) begin
-              overflow = slot >= MSG_SLOTS;
-              msg_valid[slot] = 1'b1;
-              msg_start[slot] = next_d;
-              msg_len[slot] = len_t'(length);
-              msg_pick[slot] = type_sel;
-              slot = slot + 1;
-            end else begin
-              ptype_d  = 1'b1;
-              pstart_d = next_d;
-              plen_d   = len_t'(length);
-            end
-            moved = 1'b1;
-            if (step == 0) begin
-              next_d  = first_next;
-              rel_d   = first_rel;
-              hot_d   = first_lanes;
-              at_end  = first_end;
-              at_last = first_last;
-            end else begin
-              next_d  = len_pick(hi_hot, cand_next);
-              rel_d   = len_pick(hi_hot, cand_rel);
-              hot_d   = lanes_pick(hi_hot, cand_hot);
-              at_end  = (first_hot & second_end) != '0;
-              at_last = (first_hot & second_last) != '0;
-            end
-            if (step == 0) begin
-              lo_kept = (hi_hot & after_lo_kept) != '0;
-            end else begin
-              lo_kept = (first_hot & second_lo_kept) != '0;
-            end
-            hi_kept   = (hi_hot & after_hi_kept) != '0;
-            type_kept = (hi_hot & after_type_kept) != '0;
-            lo_byte   = byte_pick(hi_hot, after_lo);
-            type_sel  = type_pick(hi_hot, after_pick);
-            hi_hot    = lanes_pick(hi_hot, cand_hi_hot);
-          end
+
+    // The lane checks of the first beat cover only an offset 8 inside the beat, so the end flags
+    // are taken from the room itself when no length moved the start.
+    if (move_second) begin
+      at_end_d  = (first_hot & second_end) != '0;
+      at_last_d = (first_hot & second_last) != '0;
+    end else if (move_first) begin
+      at_end_d  = first_end;
+      at_last_d = first_last;
+    end else if (first) begin
+      at_end_d  = head_empty;
+      at_last_d = head_one;
+    end else begin
+      at_end_d  = at_end_q;
+      at_last_d = at_last_q;
+    end
+
+    // a length whose low byte is the last kept byte waits for its high byte
+    if (!move_first) begin
+      hold_low = run_start && lo_kept_first;
+      lo_seen  = byte_pick(start_lane, data);
+    end else if (!move_second) begin
+      hold_low = lo_kept_second;
+      lo_seen  = byte_pick(first_hot, after_lo);
+    end else begin
+      hold_low = lo_kept_third;
+      lo_seen  = byte_pick(second_hot, after_lo);
+    end
+    lo_taken = hold_low;
+    have_lo_d = (hold_low || (have_lo_q && !move_first)) && !sof && on;
+
+    // A low byte is held only when its high byte is not kept, so it is always the last kept byte
+    // of the beat (p_held_low_byte), and the steps only decide whether to take it.
+    lo_d = hold_low ? last_byte : lo_q;
+
+    // start and length of a message whose type byte comes in a later beat
+    if (move_second && !type_kept_second) begin
+      pstart_d = first_next;
+      plen_d   = second_len;
+    end else if (move_first && !type_kept_first) begin
+      pstart_d = first_start;
+      plen_d   = len_t'(first_len);
+    end else begin
+      pstart_d = pstart_q;
+      plen_d   = plen_q;
+    end
+  end
+
+  // stop checks
+  always_comb begin
+    short_found = 1'b0;
+    trunc_found = 1'b0;
+    stop = 1'b0;
+    ok_first = 1'b0;
+    ok_second = 1'b0;
+    second_end_at = (first_hot & second_end) != '0;
+    second_last_at = (first_hot & second_last) != '0;
+    second_short_at = (first_hot & second_short) != '0;
+    second_over_at = (first_hot & second_over) != '0;
+
+    if (run_start) begin
+      if (start_end) begin
+        stop = 1'b1;
+      end else if (start_last) begin
+        trunc_found = lo_kept_first;
+      end else if (read_first) begin
+        if (first_short) begin
+          short_found = 1'b1;
+        end else if (first_over) begin
+          trunc_found = 1'b1;
         end else begin
-          if (lo_kept) begin
-            have_lo_d = 1'b1;
-            lo_taken  = 1'b1;
-            lo_seen   = lo_byte;
-          end
-          run = 1'b0;
+          ok_first = 1'b1;
+        end
+      end
+    end
+
+    if (ok_first && (STEPS > 1)) begin
+      if (first_end) begin
+        stop = 1'b1;
+      end else if (first_last) begin
+        trunc_found = lo_kept_second;
+      end else if (read_second) begin
+        if (second_short_at) begin
+          short_found = 1'b1;
+        end else if (second_over_at) begin
+          trunc_found = 1'b1;
+        end else begin
+          ok_second = 1'b1;
         end
       end
     end
 
     // the next start can still fall in this beat with its length split over two beats
-    if (run) begin
-      if (at_end) begin
-        active_d = 1'b0;
-      end else if (lo_kept) begin
-        if (at_last) begin
-          msg_trunc = 1'b1;
-          active_d  = 1'b0;
-        end else begin
-          have_lo_d = 1'b1;
-          lo_taken  = 1'b1;
-          lo_seen   = lo_byte;
-        end
-      end
+    if ((STEPS == 1) && ok_first) begin
+      stop = first_end;
+      trunc_found = !first_end && first_last && lo_kept_second;
+    end
+    if ((STEPS > 1) && ok_second) begin
+      stop = second_end_at;
+      trunc_found = !second_end_at && second_last_at && lo_kept_third;
+    end
+  end
+
+  // messages and walk flag
+  always_comb begin
+    int unsigned slot;
+
+    slot = 0;
+    msg_valid = '0;
+    msg_start = '0;
+    msg_len = '0;
+    msg_pick = '0;
+    overflow = 1'b0;
+
+    // type byte of a message whose length came in an earlier beat
+    pend_rel = pstart_q + len_t'(2) - offset;
+    pend_here = act && !sof && ptype_q && byte_here(pend_rel, keep);
+    if (pend_here) begin
+      msg_valid[slot] = 1'b1;
+      msg_start[slot] = pstart_q;
+      msg_len[slot] = plen_q;
+      msg_pick[slot] = type_pick(hot_at(pend_rel), lane_pick);
+      slot = slot + 1;
     end
 
-    // A low byte is held only when its high byte is not kept, so it is always the last kept byte of
-    // the beat (p_held_low_byte), and the steps only decide whether to take it.
-    if (lo_taken) begin
-      lo_d = last_byte;
+    if (move_first && type_kept_first) begin
+      msg_valid[slot] = ok_first;
+      msg_start[slot] = first_start;
+      msg_len[slot] = len_t'(first_len);
+      msg_pick[slot] = type_pick(type_hot, lane_pick);
+      slot = slot + 1;
     end
 
-    // The lane checks of the first beat cover only an offset 8 inside the beat, so the end flags
-    // are taken from the room itself when no length moved the start. This is off the step path.
-    at_end_d  = at_end;
-    at_last_d = at_last;
-    if (first && !moved) begin
-      at_end_d  = first_room == '0;
-      at_last_d = first_room == room_t'(1);
+    if (move_second && type_kept_second) begin
+      overflow = slot >= MSG_SLOTS;
+      msg_valid[slot] = ok_second;
+      msg_start[slot] = first_next;
+      msg_len[slot] = second_len;
+      msg_pick[slot] = type_pick(first_hot, after_pick);
     end
-    if (run_start && first && (first_room == '0)) begin
+
+    msg_short = short_found;
+    msg_trunc = trunc_found;
+
+    ptype_d   = ptype_q && !pend_here;
+    if ((ok_first && !type_kept_first) || (ok_second && !type_kept_second)) begin
+      ptype_d = 1'b1;
+    end
+
+    active_d = (first ? on : active_q) && !stop && !short_found && !trunc_found;
+    if (run_start && first && head_empty) begin
       active_d = 1'b0;
     end
 
-    // the payload end moves with the beat alone, whatever the steps did
-    if (first) begin
-      end_d = end_step(head_end_at, head_end_up, head_end_down, -signed'((LOW_W + 2)'(beat_bytes)));
-    end else begin
-      end_d = end_step(end_q, end_up, end_down, -signed'((LOW_W + 2)'(beat_bytes)));
-    end
+    // the payload end relative to this beat, whatever the steps did
+    end_d = first ? head_end_here : end_now;
 
     // A new frame, or one that is no feed, clears the walk. The steps above read the registered
     // low byte and pending type, which the start of frame has already cleared, so this late
     // input stays off their path.
     if (sof || !on) begin
-      active_d  = 1'b0;
-      have_lo_d = 1'b0;
-      ptype_d   = 1'b0;
+      active_d = 1'b0;
+      ptype_d  = 1'b0;
     end
   end
 
@@ -640,7 +690,7 @@ module af_feed_walk
       active_q <= 1'b0;
       next_q <= '0;
       rel_q <= '0;
-      hot_q <= '0;
+      bytes_q <= '0;
       have_lo_q <= 1'b0;
       lo_q <= '0;
       ptype_q <= 1'b0;
@@ -655,7 +705,7 @@ module af_feed_walk
       active_q <= active_d;
       next_q <= next_d;
       rel_q <= rel_d;
-      hot_q <= hot_d;
+      bytes_q <= beat_bytes;
       have_lo_q <= have_lo_d;
       lo_q <= lo_d;
       ptype_q <= ptype_d;
@@ -691,7 +741,7 @@ module af_feed_walk
   else $error("a second length prefix in one beat needs STEPS of 2");
 
   property p_beat_position;
-    @(posedge clk) disable iff (!rst_n) (act && !sof && !first) |-> (rel_q == next_q - offset);
+    @(posedge clk) disable iff (!rst_n) (act && !sof && !first) |-> (start_rel == next_q - offset);
   endproperty
   a_beat_position :
   assert property (p_beat_position)
@@ -699,11 +749,21 @@ module af_feed_walk
 
   property p_hot_lane;
     @(posedge clk) disable iff (!rst_n)
-      (act && started_q) |-> (hot_q == (LANE_0 << (rel_q + len_t'(1))));
+      act |-> ((first_hot == (LANE_0 << (start_rel + len_t'(1))))
+               && (start_lane == (LANE_0 << start_rel)));
   endproperty
   a_hot_lane :
   assert property (p_hot_lane)
-  else $error("registered lane of the next length out of step with the walk position");
+  else $error("lane of the next length out of step with the walk position");
+
+  // a walk that goes on has moved exactly as far as its stop checks allow
+  property p_stopped_walk;
+    @(posedge clk) disable iff (!rst_n)
+      (act && active_d) |-> ((move_first == ok_first) && (move_second == ok_second));
+  endproperty
+  a_stopped_walk :
+  assert property (p_stopped_walk)
+  else $error("walk moved past a length that its stop checks refused");
 
   property p_held_low_byte;
     @(posedge clk) disable iff (!rst_n) (act && lo_taken) |-> (lo_seen == last_byte);
@@ -722,18 +782,23 @@ module af_feed_walk
 
   // the room of lane 1 is the payload end, and each lane's room is one less than the one before
   end_t end_here;
-  assign end_here = end_q;
+  assign end_here = end_q - end_t'(bytes_q);
 
   for (genvar i = 0; i <= BEAT_BYTES; i++) begin : g_lane_room
     a_lane_room :
     assert property (@(posedge clk) disable iff (!rst_n)
-      act |-> (lane_room[i] == end_q - end_t'(i) + end_t'(1)))
+      act |-> (lane_room[i] == end_here - end_t'(i) + end_t'(1)))
     else $error("lane room out of step with the payload end");
   end
 
+  // the payload end in the first beat, from the room after the packet header
+  end_t head_end_at;
+  assign head_end_at = {first_room[ROOM_W-1], first_room} + end_t'(head_rel);
+
+  // a first beat sets the payload end only when the walk starts in it
   property p_end_step;
     @(posedge clk) disable iff (!rst_n)
-      act |-> (end_d == (first ? head_end_at : end_q) - end_t'(beat_bytes));
+      act |-> ((end_now == end_here) && (!(first && on && !sof) || (end_d == head_end_at)));
   endproperty
   a_end_step :
   assert property (p_end_step)
@@ -748,15 +813,15 @@ module af_feed_walk
   assert property (p_end_offset)
   else $error("registered payload end out of step with the beat offset");
 
-  // the end flags give the room after the next start, whose lane comes registered
+  // the end flags give the room after the next start, while the walk goes on
   logic [IDX_W-1:0] hot_lane;
   end_t start_pos;
-  assign hot_lane  = lane_of(hot_q);
+  assign hot_lane  = lane_of(first_hot);
   assign start_pos = end_t'(hot_lane) - end_t'(1);
 
   property p_end_flags;
     @(posedge clk) disable iff (!rst_n)
-      (act && started_q && (hot_q != '0))
+      (act && started_q && active_q && (first_hot != '0))
       |-> ((at_end_q == (end_here == start_pos))
            && (at_last_q == (end_here == start_pos + end_t'(1))));
   endproperty
@@ -773,15 +838,27 @@ module af_feed_walk
   assert property (p_head_next)
   else $error("lane of payload offset 8 out of step with its position");
 
-  // before the walk starts, its position registers hold payload offset 8 and its lane
+  // before the walk starts, its next start is payload offset 8
   property p_head_loaded;
-    @(posedge clk) disable iff (!rst_n)
-      (act && !sof && first && on_early)
-      |-> ((rel_q == head_rel) && (hot_q == head_lane) && (next_q == len_t'(FEED_HDR)));
+    @(posedge clk) disable iff (!rst_n) (act && !sof && first && on_early) |-> (next_q == len_t'(FEED_HDR));
   endproperty
   a_head_loaded :
   assert property (p_head_loaded)
   else $error("walk position registers out of step with payload offset 8");
+
+  // Once the walk starts, the next beat finds payload offset 8 by the byte count alone, as the
+  // header that could still move it has ended.
+  property p_head_moves;
+    @(posedge clk) disable iff (!rst_n)
+      (act && !sof && first && on)
+      |-> ((head_next == head_rel - len_t'(beat_bytes))
+           && (head_hot == hot_after(
+        head_rel, beat_bytes, 1
+    )));
+  endproperty
+  a_head_moves :
+  assert property (p_head_moves)
+  else $error("payload offset 8 moved by other than the byte count after the walk started");
 
   // the position of payload offset 8 in the beat comes registered with its lane
   property p_first_position;
@@ -793,6 +870,16 @@ module af_feed_walk
   a_first_position :
   assert property (p_first_position)
   else $error("registered start of the walk out of step with the payload offset");
+
+  property p_head_len;
+    @(posedge clk) disable iff (!rst_n)
+      (act && !sof && first && on) |-> ((head_len > 16'(UDP_HDR + FEED_HDR + HEAD_ROOM_MAX))
+                                        ? (first_room == room_t'(HEAD_ROOM_MAX))
+                                        : (first_room == room_t'(head_len - 16'(UDP_HDR + FEED_HDR))));
+  endproperty
+  a_head_len :
+  assert property (p_head_len)
+  else $error("UDP length at its lane out of step with the room after the packet header");
 
   property p_first_room;
     @(posedge clk) disable iff (!rst_n)
@@ -813,7 +900,7 @@ module af_feed_walk
 
   property p_head_checks;
     @(posedge clk) disable iff (!rst_n)
-      (act && !sof && first && on && (hot_q != '0) && (STEPS > 1))
+      (act && !sof && first && on && (first_hot != '0) && (STEPS > 1))
       |-> ((start_end == (first_room == '0)) && (start_last == (first_room == room_t'(1)))
            && (first_over == room_over)
            && (room_over || ((first_end == room_end) && (first_last == room_last))));
