@@ -4,9 +4,9 @@
 // whose type byte is in the beat is given out with its start and length. Each length is worked
 // out for every lane at once and picked by the registered lane, so the beat's data meets only
 // adds, compares and picks. The positions move on every readable length, while the checks against
-// the payload end and the message minimum only stop the walk. Positions and the payload end are
-// registered relative to the beat they were found in, beside its byte count, which the next beat
-// subtracts from registers.
+// the payload end and the message minimum only stop the walk. Positions are registered relative
+// to the beat they were found in, beside its byte count, which the next beat subtracts from
+// registers.
 module af_feed_walk
   import af_pkg::*;
 #(
@@ -187,8 +187,11 @@ module af_feed_walk
   logic [15:0] head_len;
   logic head_empty;
   logic head_one;
+  end_t head_base;
   end_t head_end_here;
-  end_t end_now;
+  high_t head_end_down;
+  logic signed [LOW_W+1:0] head_end_low;
+  end_t head_end_next;
   end_t [BEAT_BYTES:0] lane_room;
   logic lo_taken;
   logic [7:0] lo_seen;
@@ -263,13 +266,11 @@ module af_feed_walk
     // the UDP length instead. Lane 0 takes a low byte held from the previous beat.
     first_hot = first ? head_lane : hot_after(rel_q, bytes_q, 1);
 
-    // room for a start at lane j - 1, with the byte count of the beat before
+    // room for a start at lane j - 1
     end_up = end_q[ROOM_W:LOW_W] + high_t'(1);
     end_down = end_q[ROOM_W:LOW_W] - high_t'(1);
-    end_now = end_step(end_q, end_up, end_down, -signed'((LOW_W + 2)'(bytes_q)));
     for (int j = 0; j <= int'(BEAT_BYTES); j++) begin
-      lane_room[j] =
-          end_step(end_q, end_up, end_down, (LOW_W + 2)'(1 - j) - signed'((LOW_W + 2)'(bytes_q)));
+      lane_room[j] = end_step(end_q, end_up, end_down, (LOW_W + 2)'(1 - j));
     end
     for (int j = 0; j < int'(BEAT_BYTES); j++) begin
       cand_len[j]   = {data[j], (j == 0) ? lo_q : data[(j+int'(BEAT_BYTES)-1)%int'(BEAT_BYTES)]};
@@ -372,11 +373,21 @@ module af_feed_walk
     end
     head_empty = head_len == 16'(UDP_HDR + FEED_HDR);
     head_one   = head_len == 16'(UDP_HDR + FEED_HDR + 1);
+
+    // The end is moved back by the beat's bytes in the low bits alone, with the high bits taken
+    // from a copy one down that is added beside it, so the count only meets a short add.
+    head_base  = end_t'(head_rel) - end_t'(UDP_HDR + FEED_HDR);
     if (head_len > 16'(UDP_HDR + FEED_HDR + HEAD_ROOM_MAX)) begin
       head_end_here = end_t'(head_rel) + end_t'(HEAD_ROOM_MAX);
+      head_end_down = high_t'((end_t'(head_rel) + end_t'(HEAD_ROOM_MAX - (1 << LOW_W))) >> LOW_W);
     end else begin
-      head_end_here = end_t'(head_rel) - end_t'(UDP_HDR + FEED_HDR) + end_t'(head_len);
+      head_end_here = head_base + end_t'(head_len);
+      head_end_down = high_t'((head_base - end_t'(1 << LOW_W) + end_t'(head_len)) >> LOW_W);
     end
+    head_end_low = $signed({2'b00, head_end_here[LOW_W-1:0]}) - signed'((LOW_W + 2)'(beat_bytes));
+    head_end_next = {
+      (head_end_low < 0) ? head_end_down : head_end_here[ROOM_W:LOW_W], head_end_low[LOW_W-1:0]
+    };
 
     for (int j = 0; j < int'(BEAT_BYTES); j++) begin
       logic [15:0] length;
@@ -672,8 +683,14 @@ module af_feed_walk
       active_d = 1'b0;
     end
 
-    // the payload end relative to this beat, whatever the steps did
-    end_d = first ? head_end_here : end_now;
+    // The payload end moves with the beat alone, whatever the steps did. It is registered
+    // relative to the next beat, unlike the positions, so the lane rooms come from it by
+    // constant steps.
+    if (first) begin
+      end_d = head_end_next;
+    end else begin
+      end_d = end_step(end_q, end_up, end_down, -signed'((LOW_W + 2)'(beat_bytes)));
+    end
 
     // A new frame, or one that is no feed, clears the walk. The steps above read the registered
     // low byte and pending type, which the start of frame has already cleared, so this late
@@ -782,7 +799,7 @@ module af_feed_walk
 
   // the room of lane 1 is the payload end, and each lane's room is one less than the one before
   end_t end_here;
-  assign end_here = end_q - end_t'(bytes_q);
+  assign end_here = end_q;
 
   for (genvar i = 0; i <= BEAT_BYTES; i++) begin : g_lane_room
     a_lane_room :
@@ -798,7 +815,8 @@ module af_feed_walk
   // a first beat sets the payload end only when the walk starts in it
   property p_end_step;
     @(posedge clk) disable iff (!rst_n)
-      act |-> ((end_now == end_here) && (!(first && on && !sof) || (end_d == head_end_at)));
+      (act && (!first || (on && !sof)))
+      |-> (end_d == (first ? head_end_at : end_q) - end_t'(beat_bytes));
   endproperty
   a_end_step :
   assert property (p_end_step)
