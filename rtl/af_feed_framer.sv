@@ -314,10 +314,13 @@ module af_feed_framer
 
   logic pass;
   logic [31:0] pass_next;
+  logic [CHAN_W-1:0] pass_chan;
+  logic [31:0] pass_expected;
   logic pass_q;
   logic [CHAN_W-1:0] pass_chan_q;
   logic [31:0] pass_seq_q;
   logic [31:0] pass_next_q;
+  logic [31:0] pass_expected_q;
 
   logic commit;
   logic [CHAN_W-1:0] commit_chan;
@@ -336,27 +339,39 @@ module af_feed_framer
     pass_next = (next_pend_q && (next_fid_q == vbc.fid)) ? next_sum : held_next_q[vbc.fid];
   end
 
-  // A pass reads its frame's header in its own cycle and meets the channel state in the next, so
-  // the two selects are not in series. The channel state is read and written in that one cycle,
-  // so passes in back-to-back cycles need no bypass.
+  // A pass reads its frame's header and its channel's expected number in its own cycle and
+  // compares them in the next, so the channel select is not in series with the compare and the
+  // write that follows. A commit in the same cycle to the same channel writes first, so its value
+  // is taken over (p_expected_read). A counter clear blocks the pass of its cycle.
+  always_comb begin
+    pass_chan = held_chan_q[vbc.fid];
+    if (commit && seq_advance && (commit_chan == pass_chan)) begin
+      pass_expected = pass_next_q;
+    end else begin
+      pass_expected = expected_q[pass_chan];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pass_q <= 1'b0;
       pass_chan_q <= '0;
       pass_seq_q <= '0;
       pass_next_q <= '0;
+      pass_expected_q <= '0;
     end else begin
       pass_q <= pass;
-      pass_chan_q <= held_chan_q[vbc.fid];
+      pass_chan_q <= pass_chan;
       pass_seq_q <= held_seq_q[vbc.fid];
       pass_next_q <= pass_next;
+      pass_expected_q <= pass_expected;
     end
   end
 
   always_comb begin
     commit = pass_q;
     commit_chan = pass_chan_q;
-    commit_expected = expected_q[commit_chan];
+    commit_expected = pass_expected_q;
     seq_diff = pass_seq_q - commit_expected;
     next_diff = pass_next_q - commit_expected;
     seq_gap = commit && known_q[commit_chan] && !seq_diff[31] && (seq_diff != '0);
@@ -470,6 +485,13 @@ module af_feed_framer
   a_one_lookup :
   assert property (p_one_lookup)
   else $error("message matched while an earlier one still waits for its lookup");
+
+  property p_expected_read;
+    @(posedge clk) disable iff (!rst_n) commit |-> (commit_expected == expected_q[commit_chan]);
+  endproperty
+  a_expected_read :
+  assert property (p_expected_read)
+  else $error("expected number read at the pass out of step with the channel state");
 
   property p_messages_in_beat;
     @(posedge clk) disable iff (!rst_n) (walk.msg_valid != '0) |-> walk.valid;
