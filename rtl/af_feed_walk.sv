@@ -531,7 +531,7 @@ module af_feed_walk
     end
 
     // The lane checks of the first beat cover only an offset 8 inside the beat, so the end flags
-    // are taken from the room itself when no length moved the start.
+    // are taken from the UDP length itself when no length moved the start.
     if (move_second) begin
       at_end_d  = (first_hot & second_end) != '0;
       at_last_d = (first_hot & second_last) != '0;
