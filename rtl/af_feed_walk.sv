@@ -263,8 +263,10 @@ module af_feed_walk
   always_comb begin
     // Once started, the walk keeps the payload end as a position in the beat, so each lane's next
     // start is compared with a register. The first beat of a two-step walk takes the checks of
-    // the UDP length instead. Lane 0 takes a low byte held from the previous beat.
-    first_hot = first ? head_lane : hot_after(rel_q, bytes_q, 1);
+    // the UDP length instead. Lane 0 takes a low byte held from the previous beat. The first
+    // beat decodes its lane from the registered position of payload offset 8 rather than taking
+    // the parser's registered lane, whose add waits on the parser's byte count.
+    first_hot = first ? hot_at(head_rel + len_t'(1)) : hot_after(rel_q, bytes_q, 1);
 
     // room for a start at lane j - 1
     end_up = end_q[ROOM_W:LOW_W] + high_t'(1);
