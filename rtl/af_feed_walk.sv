@@ -566,11 +566,13 @@ module af_feed_walk
     // of the beat (p_held_low_byte), and the steps only decide whether to take it.
     lo_d = hold_low ? last_byte : lo_q;
 
-    // start and length of a message whose type byte comes in a later beat
-    if (move_second && !type_kept_second) begin
+    // The start and length of the last message read are kept for a type byte that comes in a
+    // later beat. A length can only be read after the type byte of the message before it, so
+    // a pending type never loses its start here.
+    if (move_second) begin
       pstart_d = first_next;
       plen_d   = second_len;
-    end else if (move_first && !type_kept_first) begin
+    end else if (move_first) begin
       pstart_d = first_start;
       plen_d   = len_t'(first_len);
     end else begin
@@ -783,6 +785,14 @@ module af_feed_walk
   a_stopped_walk :
   assert property (p_stopped_walk)
   else $error("walk moved past a length that its stop checks refused");
+
+  // a pending type byte comes before the next length, so no length is read while it waits
+  property p_pending_start;
+    @(posedge clk) disable iff (!rst_n) (act && ptype_q && !pend_here) |-> !move_first;
+  endproperty
+  a_pending_start :
+  assert property (p_pending_start)
+  else $error("length read while an earlier type byte still waits");
 
   property p_held_low_byte;
     @(posedge clk) disable iff (!rst_n) (act && lo_taken) |-> (lo_seen == last_byte);
