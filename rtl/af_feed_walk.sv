@@ -637,41 +637,35 @@ module af_feed_walk
   end
 
   // messages and walk flag
+  logic [NUM_MSG_TMPL-1:0] pend_pick;
+  logic [NUM_MSG_TMPL-1:0] first_pick;
+  logic [NUM_MSG_TMPL-1:0] second_pick;
+  logic first_out;
+  logic second_out;
+
+  // A pending type byte takes the first slot and shifts the messages of this beat's lengths up
+  // by one. A second length can only be read behind the type byte of the first (p_second_slot),
+  // so the slots are picked by the pending type alone.
   always_comb begin
-    int unsigned slot;
-
-    slot = 0;
-    msg_valid = '0;
-    msg_start = '0;
-    msg_len = '0;
-    msg_pick = '0;
-    overflow = 1'b0;
-
-    // type byte of a message whose length came in an earlier beat
     pend_rel = pstart_q + len_t'(2) - offset;
     pend_here = act && !sof && ptype_q && byte_here(pend_rel, keep);
+    pend_pick = type_pick(hot_at(pend_rel), lane_pick);
+    first_pick = type_pick(type_hot, lane_pick);
+    second_pick = type_pick(first_hot, after_pick);
+    first_out = ok_first && type_kept_first;
+    second_out = ok_second && type_kept_second;
+    overflow = pend_here && first_out && second_out;
+
     if (pend_here) begin
-      msg_valid[slot] = 1'b1;
-      msg_start[slot] = pstart_q;
-      msg_len[slot] = plen_q;
-      msg_pick[slot] = type_pick(hot_at(pend_rel), lane_pick);
-      slot = slot + 1;
-    end
-
-    if (move_first && type_kept_first) begin
-      msg_valid[slot] = ok_first;
-      msg_start[slot] = first_start;
-      msg_len[slot] = len_t'(first_len);
-      msg_pick[slot] = type_pick(type_hot, lane_pick);
-      slot = slot + 1;
-    end
-
-    if (move_second && type_kept_second) begin
-      overflow = slot >= MSG_SLOTS;
-      msg_valid[slot] = ok_second;
-      msg_start[slot] = first_next;
-      msg_len[slot] = second_len;
-      msg_pick[slot] = type_pick(first_hot, after_pick);
+      msg_valid = {first_out, 1'b1};
+      msg_start = {first_start, pstart_q};
+      msg_len   = {len_t'(first_len), plen_q};
+      msg_pick  = {first_pick, pend_pick};
+    end else begin
+      msg_valid = {second_out, first_out};
+      msg_start = {first_next, first_start};
+      msg_len   = {second_len, len_t'(first_len)};
+      msg_pick  = {second_pick, first_pick};
     end
 
     msg_short = short_found;
@@ -793,6 +787,13 @@ module af_feed_walk
   a_pending_start :
   assert property (p_pending_start)
   else $error("length read while an earlier type byte still waits");
+
+  property p_second_slot;
+    @(posedge clk) disable iff (!rst_n) (act && move_second) |-> (move_first && type_kept_first);
+  endproperty
+  a_second_slot :
+  assert property (p_second_slot)
+  else $error("second length read without the type byte of the first");
 
   property p_held_low_byte;
     @(posedge clk) disable iff (!rst_n) (act && lo_taken) |-> (lo_seen == last_byte);
@@ -960,6 +961,10 @@ module af_feed_walk
 
   if ((STEPS > 1) && (HEAD_GAP + MSG_MIN < BEAT_BYTES)) begin : g_first_steps_check
     $error("a second length prefix can share the first walk beat");
+  end
+
+  if (MSG_SLOTS != 2) begin : g_slots_check
+    $error("the walk gives two message slots per beat");
   end
 
   // the checks of a later step are gathered for the second length only
