@@ -700,12 +700,20 @@ module af_frame_parser
   gap_t remain_gap[BEAT_BYTES+1];
   len_t remain_at [BEAT_BYTES+1];
   len_t remain;
+  logic [PRED_W-IDX_W-1:0] gap_high;
+  logic [PRED_W-IDX_W-1:0] gap_high_down;
 
   // The floored and clamped remainder is formed for every byte count from registers, and the
-  // beat's count only selects one, to keep the subtract and both compares off the keep.
+  // beat's count only selects one, to keep the subtract and both compares off the keep. A count
+  // moves the gap back by one beat at most, so only the low bits are subtracted for each count,
+  // beside a copy of the high bits one down.
   always_comb begin
+    gap_high = unsigned'(expected_gap[PRED_W:IDX_W+1]);
+    gap_high_down = gap_high - 1'b1;
     for (int unsigned k = 0; k <= BEAT_BYTES; k++) begin
-      remain_gap[k] = expected_gap - gap_t'(k);
+      logic signed [IDX_W+2:0] low;
+      low = $signed({2'b00, expected_gap[IDX_W:0]}) - signed'((IDX_W + 3)'(k));
+      remain_gap[k] = signed'({(low < 0) ? gap_high_down : gap_high, low[IDX_W:0]});
       if (remain_gap[k] <= 0) begin
         remain_at[k] = '0;
       end else if (remain_gap[k] > gap_t'(LEN_MAX)) begin
@@ -877,5 +885,12 @@ module af_frame_parser
   a_count_limit :
   assert property (p_count_limit)
   else $error("frame kept past the maximum length");
+
+  // the split subtract of each byte count agrees with the whole one
+  for (genvar k = 0; k <= BEAT_BYTES; k++) begin : g_remain_gap
+    a_remain_gap :
+    assert property (@(posedge clk) disable iff (!rst_n) remain_gap[k] == expected_gap - gap_t'(k))
+    else $error("remainder of the length prediction out of step with its gap");
+  end
 
 endmodule
