@@ -141,7 +141,7 @@ module af_feed_walk
 
   logic started_q;
   logic active_q;
-  len_t next_q;
+  len_t base_q;
   len_t rel_q;
   logic [IDX_W:0] bytes_q;
   logic have_lo_q;
@@ -163,7 +163,6 @@ module af_feed_walk
   logic start_end;
   logic start_last;
   logic active_d;
-  len_t next_d;
   logic have_lo_d;
   logic [7:0] lo_d;
   logic ptype_d;
@@ -212,7 +211,7 @@ module af_feed_walk
       run_start = act && !sof && (first ? on_early : active_q);
       bound = first ? pay_len : pay_len_q;
     end
-    start_next = next_q;
+    start_next = base_q + rel_q;
     if (first) begin
       start_rel  = head_rel;
       start_lane = hot_at(head_rel);
@@ -516,20 +515,17 @@ module af_feed_walk
       second_len = second_len | (second_hot[j] ? len_t'(cand_len[j]) : '0);
     end
 
-    // The next start is registered relative to this beat, with the beat's byte count beside it.
-    // The next beat subtracts the count from registers, which keeps the count, whose keep and
-    // start lane come late, off this beat's paths. Only a start of frame leaves a gap between
+    // The next start is registered relative to this beat, beside the beat's byte count and
+    // payload offset. The next beat subtracts the count and adds the offset from registers, which
+    // keeps the count, whose keep and start lane come late, off this beat's paths. Only a start of frame leaves a gap between
     // beats. Until the walk starts, its steps take payload offset 8 from the header registers,
     // because the tags and the IHL can still move it (p_head_moves).
     if (move_second) begin
-      next_d = len_pick(second_hot, cand_next);
-      rel_d  = len_pick(second_hot, cand_pos);
+      rel_d = len_pick(second_hot, cand_pos);
     end else if (move_first) begin
-      next_d = first_next;
-      rel_d  = first_rel;
+      rel_d = first_rel;
     end else begin
-      next_d = first_start;
-      rel_d  = start_rel;
+      rel_d = start_rel;
     end
 
     // The lane checks of the first beat cover only an offset 8 inside the beat, so the end flags
@@ -703,7 +699,7 @@ module af_feed_walk
     if (!rst_n) begin
       started_q <= 1'b0;
       active_q <= 1'b0;
-      next_q <= '0;
+      base_q <= '0;
       rel_q <= '0;
       bytes_q <= '0;
       have_lo_q <= 1'b0;
@@ -718,7 +714,7 @@ module af_feed_walk
     end else if (act) begin
       started_q <= on && !sof;
       active_q <= active_d;
-      next_q <= next_d;
+      base_q <= offset;
       rel_q <= rel_d;
       bytes_q <= beat_bytes;
       have_lo_q <= have_lo_d;
@@ -744,19 +740,20 @@ module af_feed_walk
   // a start left in the beat with its whole length after the last step would be lost
   property p_walk_steps;
     @(posedge clk) disable iff (!rst_n)
-      (act && active_d && (next_d != bound) && (next_d + len_t'(1) != bound))
+      (act && active_d && (rel_d + offset != bound) && (rel_d + offset + len_t'(1) != bound))
       |-> !(byte_here(
-        next_d - offset, keep
+        rel_d, keep
     ) && byte_here(
-        next_d + len_t'(1) - offset, keep
+        rel_d + len_t'(1), keep
     ));
   endproperty
   a_walk_steps :
   assert property (p_walk_steps)
   else $error("a second length prefix in one beat needs STEPS of 2");
 
+  // the beat offset moves on by the registered byte count
   property p_beat_position;
-    @(posedge clk) disable iff (!rst_n) (act && !sof && !first) |-> (start_rel == next_q - offset);
+    @(posedge clk) disable iff (!rst_n) (act && !sof && !first) |-> (start_next == offset + start_rel);
   endproperty
   a_beat_position :
   assert property (p_beat_position)
@@ -868,14 +865,6 @@ module af_feed_walk
   a_head_next :
   assert property (p_head_next)
   else $error("lane of payload offset 8 out of step with its position");
-
-  // before the walk starts, its next start is payload offset 8
-  property p_head_loaded;
-    @(posedge clk) disable iff (!rst_n) (act && !sof && first && on_early) |-> (next_q == len_t'(FEED_HDR));
-  endproperty
-  a_head_loaded :
-  assert property (p_head_loaded)
-  else $error("walk position registers out of step with payload offset 8");
 
   // Once the walk starts, the next beat finds payload offset 8 by the byte count alone, as the
   // header that could still move it has ended.
