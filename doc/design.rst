@@ -414,6 +414,19 @@ The walk reads two length prefixes per beat in every mode, which keeps up with 8
 back to back in 16-byte beats. Two matched messages of 8 to 18 bytes can then overrun in the same
 beat, and each counts in ``FEED_OVERRUN``.
 
+The walk works out each length for every lane of the beat at once, and the lane of the next
+length, decoded from registers, picks one, so the beat's data meets only compares and picks. The
+positions move on every length whose two bytes are in the beat, even one that ends the walk, and
+the checks against the payload end and the 8-byte minimum decide only the walk flag, the pending
+type and the message flags. A walk that has stopped never reads its positions again, because only
+a start of frame starts it anew. The next start is registered relative to the beat it was found
+in, beside that beat's byte count and payload offset, and the next beat subtracts the count and
+adds the offset from registers. The count waits on the keep, so this keeps it off the walk's
+paths. The payload end is registered relative to the next beat, so each lane's room follows from
+it by a constant step. In the first walk beat, payload offset 8 comes from the parser's registers,
+the UDP length is picked at the lane they give, and only the low five bits of the payload end wait
+on the byte count.
+
 Sequence tracking
 ~~~~~~~~~~~~~~~~~
 
@@ -424,6 +437,8 @@ number *S* by the signed 32-bit difference *d* = *S* - *X*. On a channel's first
 reset or clear, *X* is set to *S* + count and nothing is counted. Otherwise *d* > 0 counts in
 ``SEQ_GAP``, *d* < 0 counts in ``SEQ_DUP``, and *X* becomes *S* + count if that is later than *X*
 by the same signed difference. A failed frame changes nothing.
+The expected number of the passing frame's channel is read in the pass cycle, and a write to that
+channel in the same cycle is taken over, so the compare in the next cycle starts from a register.
 
 Table and fire rule
 ~~~~~~~~~~~~~~~~~~~
