@@ -23,20 +23,16 @@ export ADDITIONAL_LEFS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lef/$(
 export ADDITIONAL_LIBS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
 
-# Each macro gets its whole halo, and the macros keep 10 um inside the core. With shared halos
-# the register files stood 2 um apart along the top edge, under the host TX pins, and detailed
-# routing could not reach their pins without spacing faults against their own supply straps.
-LAYOUT_MACRO_FENCE = 12 12 358 358
-export RTLMP_ARGS = -halo_width $(word 1,$(MACRO_PLACE_HALO)) -halo_height $(word 2,$(MACRO_PLACE_HALO)) \
-	-use_full_halo -fence_lx $(word 1,$(LAYOUT_MACRO_FENCE)) -fence_ly $(word 2,$(LAYOUT_MACRO_FENCE)) \
-	-fence_ux $(word 3,$(LAYOUT_MACRO_FENCE)) -fence_uy $(word 4,$(LAYOUT_MACRO_FENCE)) \
-	-target_util $(PLACE_DENSITY)
+# The macros are placed by hand. The macro placer put register files side by side with shared
+# halos, each pin edge 4 um from the back of the next, and detailed routing left spacing faults
+# against their own supply straps there. Its result changed with the netlist.
+export MACRO_PLACEMENT_TCL = $(DESIGN_DIR)/macro_placement.tcl
 
 # The platform's macros have abstract views only, so their GDS cells stay empty.
 export GDS_ALLOW_EMPTY = fake.*
 
 # floorplan and placement
-# The die is fixed rather than taken from a utilization, so that the macro fence above holds. It
+# The die is fixed rather than taken from a utilization, so that the macro placement holds. It
 # gives 45% of the core to cells and macros.
 export DIE_AREA = 0 0 370 370
 export CORE_AREA = 2 2 368 368
