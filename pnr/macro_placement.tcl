@@ -1,8 +1,13 @@
 # Fixed macro placement
 
-# Every macro keeps its pin edge (the left edge in R0, the right edge in MY) toward a channel of
-# at least 25 um, and each pin edge sits midway between two pairs of the grid's M5 straps.
+# Every pin edge (the left edge in R0, the right edge in MY) faces a channel at least 25 um wide.
 # Y values are multiples of the 48 nm M4 pitch, so that every pin lies on an M4 track.
+
+# The register files' pin edge must sit 20 nm right of an M5 track (x = 0.032 um modulo 0.048),
+# so that the via beside each pin lands on it. At 346.5 um the router left about 1,500 spacing
+# faults and shorts along that edge. Both side edges also keep 1 um or more from the grid's M5
+# straps, which come in pairs every 5.4 um, because the supply vias onto a macro's own M4 straps
+# are left out where a strap crosses its end.
 
 # trigger table, four columns of two, pins east
 set trigger_x {14.95 79.75 144.55 209.35}
@@ -25,7 +30,7 @@ foreach unit {u_rx_copy.u_buffer u_tx_framer.u_host_tx.u_buffer} {
   for {set row 0} {$row < 2} {incr row} {
     for {set col 0} {$col < 2} {incr col} {
       place_macro -macro_name "$unit.g_macros.g_row_tile\[$row\].g_col_tile\[$col\].u_macro" \
-        -location [list 345.2 [lindex $regfile_y $slot]] -orientation R0
+        -location [list 346.496 [lindex $regfile_y $slot]] -orientation R0
       incr slot
     }
   }
