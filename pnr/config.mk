@@ -38,6 +38,10 @@ export DIE_AREA = 0 0 370 370
 export CORE_AREA = 2 2 368 368
 export PLACE_DENSITY ?= 0.60
 
+# The repairs before routing aim 20% below the slew limit. Detours of detailed routing in the
+# trigger table's channels otherwise left drivers up to 68 ps over the 320 ps limit at WC.
+export SLEW_MARGIN = 20
+
 # hooks
 export PRE_FLOORPLAN_TCL = $(DESIGN_DIR)/hooks/data_pins_only.tcl
 export PRE_CTS_TCL = $(DESIGN_DIR)/hooks/time_resets.tcl
