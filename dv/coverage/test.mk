@@ -75,6 +75,12 @@ $(COV_BUILD)/%/Vtb_tx_out: $(COV_BUILD_DEPS) $(wildcard dv/unit/tx_out/*.sv)
 $(COV_BUILD)/%/Vtb_deskew: $(COV_BUILD_DEPS) $(wildcard dv/unit/deskew/*.sv)
 	$(call cov_verilate,$(call cov_kind,$*),tb_deskew,$(dir $@),$(call cov_defines,$*) $(DK_SOURCES))
 
+$(COV_BUILD)/%/Vtb_am_lock: $(COV_BUILD_DEPS) $(wildcard dv/unit/am_lock/*.sv)
+	$(call cov_verilate,$(call cov_kind,$*),tb_am_lock,$(dir $@),$(call cov_defines,$*) $(AL_SOURCES))
+
+$(COV_BUILD)/%/Vtb_tx_framer: $(COV_BUILD_DEPS) $(wildcard dv/unit/tx_framer/*.sv)
+	$(call cov_verilate,$(call cov_kind,$*),tb_tx_framer,$(dir $@),$(call cov_defines,$*) $(TXFR_SOURCES))
+
 # runs
 cov_runs = COV_BUILD=$(COV_BUILD) COV_JOBS=$(COV_JOBS) MAKE="$(MAKE)" bash dv/coverage/run.sh
 

@@ -14,6 +14,3 @@ test-amlock-directed: $(AL_BUILD)/tb.f
 	cd $(AL_BUILD) && $(call sim_run,tb_am_lock,tb.f,$(AL_SEED),af_am_lock,) > run.log 2>&1; \
 	  status=$$?; tail -3 run.log; grep -q 'tb_am_lock: PASS' run.log && [ $$status -eq 0 ]
 
-# Verilator build of the testbench for the coverage runs
-$(COV_BUILD)/%/Vtb_am_lock: $(COV_BUILD_DEPS) $(wildcard $(AL_DIR)/*.sv)
-	$(call cov_verilate,$(call cov_kind,$*),tb_am_lock,$(dir $@),$(call cov_defines,$*) $(AL_SOURCES))

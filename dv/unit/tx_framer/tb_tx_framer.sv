@@ -1,5 +1,9 @@
 // TX framer testbench for 40GBASE-R orders that start from the kept pre-read lines
 module tb_tx_framer;
+  // The start check waits half a clock phase, which needs a precision finer than the phase.
+  timeunit 1ns;
+  timeprecision 100ps;
+
   import af_pkg::*;
 
   localparam int unsigned SYNC_W = 2;
@@ -81,7 +85,9 @@ module tb_tx_framer;
   byte unsigned frame[$];
   int errors = 0;
 
-  always @(posedge clk) begin
+  // The offered blocks are read at the falling edge, where they are settled, so that no simulator
+  // can see a register update of the same rising edge.
+  always @(negedge clk) begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       if ((blk_take > TAKE_W'(slot)) && blk[slot].order
           && (blk[slot].block[SYNC_W-1:0] == SYNC_DATA) && (frame.size() < LENGTH)) begin
