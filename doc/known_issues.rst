@@ -4,23 +4,22 @@ Known issues
 Each line is a feature not yet built, a missed target, a failing check or a known weakness, with
 its reason. None of them lets an order on a failed frame leave with a good FCS.
 
-Not built
----------
-
-* The layout (``make pnr``), the equivalence check of routed netlists and the gate-level
-  simulation have not been run, because they belong to a release and the clock is not met yet.
-
 Missed targets and failing checks
 ---------------------------------
 
-* Timing: ``make synth`` on the shipped design misses the 2,500 ps clock at the slow corner by
-  70.1 ps (ideal clock) on 43 endpoints, 41 of them in the feed walk (``u_frame_parser.u_walk``,
-  from ``end_q`` to ``hot_q`` and ``rel_q``) and two of 2 ps in the decoder. The layout estimate
-  meets it by 0.8 ps. The walk and the 40G output stage each had two timing passes. The walk's
-  paths met the clock by 110 ps in the run before the output stage was reworked, and that rework
-  took the output stage from -196 ps to +111 ps or more, so the whole-design figure moves by well
-  over 100 ps between runs and layout must decide. Every unit meets the clock between its own
-  registers in ``make synth-units``. Layout has not been run.
+* Timing before layout: ``make synth`` on the shipped design misses the 2,500 ps clock at the slow
+  corner by 79.9 ps with an ideal clock on 17 endpoints. Sixteen run from the input ``tx_ready[0]``
+  into the output stage's round registers (``u_tx_lanes.head_q``), which the constraints take to
+  arrive 750 ps after the edge, a placeholder until the gearbox gives its budget. One runs in the
+  parser's live count (``u_frame_parser.expected_q`` to ``live``, -30.1 ps). The layout estimate
+  meets the clock by 0.9 ps. The feed walk, which missed by up to 232.8 ps before, now meets it by
+  more than 129 ps (none of its endpoints is among the 200 worst), and by 128 ps or more in every
+  trial run. Synthesis gives the same netlist for the same source, but a change
+  of structure anywhere moves unrelated paths by 100 ps or more, and in such runs the parser's live
+  count missed by up to 189 ps and the decoder, FCS check, TX framer and trigger table by up to
+  114 ps. Both the walk and the decoder with the FCS check had their timing passes, so the miss is
+  listed with this best figure. Layout meets the clock after routing (``make pnr``, see the
+  results in the README).
 
 Weaknesses
 ----------
@@ -60,6 +59,18 @@ Weaknesses
 * Beats whose two slots carry different stamps arise only at some lane phases. The in-step latency
   runs change the phases every four orders and reach a few to a few dozen such triggers per run,
   depending on the seed.
+* The RAM macros are placed by hand (layout notes, Macro placement). Detailed routing is sensitive
+  to where a register file's pin edge falls on the 48 nm grid of M5 tracks, and moving that column
+  by 4 nm left 1,527 faults, so a moved macro must keep the rules given there. Routing closure is
+  shown on two netlists of the design, not for every netlist.
+* ``make pnr`` can end with a few slew faults at WC, a few ps over the 320 ps limit, on buffers in
+  the trigger table's channels. Slew is not among the layout targets. The repairs before routing
+  aim 20% below the limit, without which the same netlist had 73 such faults.
+* Every input may change 0 ps after the edge while the clock tree arrives over 200 ps after it at
+  BC, so layout pads the input paths with about 10,000 to 14,000 hold buffers. The port budgets
+  are placeholders until the gearbox and host sides give theirs.
+* The platform's RAM macros have one Liberty corner and no GDS, so their timing at BC uses WC
+  tables and their cells in the GDS are empty.
 * The deskew's spare entries absorb a rate difference between lanes only for a while (about 80,000
   blocks per lane at 200 ppm), because the lanes of one link carry one rate. The lane models keep
   their ppm offsets within two blocks of each other, so long-term drift is not exercised.
