@@ -63,9 +63,10 @@ Weaknesses
   to where a register file's pin edge falls on the 48 nm grid of M5 tracks, and moving that column
   by 4 nm left 1,527 faults, so a moved macro must keep the rules given there. Routing closure is
   shown on two netlists of the design, not for every netlist.
-* ``make pnr`` can end with a few slew faults at WC, a few ps over the 320 ps limit, on buffers in
-  the trigger table's channels. Slew is not among the layout targets. The repairs before routing
-  aim 20% below the limit, without which the same netlist had 73 such faults.
+* ``make pnr`` on the shipped design ends with 80 slew faults at WC over the 320 ps limit, on
+  buffers in the trigger table's channels (4 and 0 on two earlier netlists). Slew is not among the
+  layout targets, and the setup and hold figures include the slow edges. The repairs before
+  routing aim 20% below the limit.
 * Every input may change 0 ps after the edge while the clock tree arrives over 200 ps after it at
   BC, so layout pads the input paths with about 10,000 to 14,000 hold buffers. The port budgets
   are placeholders until the gearbox and host sides give theirs.

@@ -54,19 +54,26 @@ Each figure comes from the make target named beside it.
 
 | Target | Requirement | 10GBASE-R | 25GBASE-R | 40GBASE-R | Make target |
 |---|---|---|---|---|---|
-| Latency, completing block to start block, TX idle, orders that start at once | 16 cycles or fewer | 7 to 9 cycles (96 orders, every request phase) | 7 cycles (96 orders) | 10 to 15 cycles (480 orders, every request phase, each PCS lane, one lane 32 blocks late, 277 past a TX marker round) | `test-top-latency-10g`, `-25g`, `test-top-latency-fast-40g` |
-| Latency of orders the 40G margin defers to their pass | none (held to the pre-FCS target) | | | 11 to 17 cycles (240 orders), see the known issues | `test-top-latency-40g` |
+| Latency, completing block to start block, TX idle, orders that start at once | 16 cycles or fewer | 7 to 9 cycles (96 orders, every request phase) | 7 cycles (96 orders) | 8 to 13 cycles (960 orders in two lane setups, every request phase, each PCS lane, 245 past a TX marker round in the first); 8 to 14 over eight seeds of `make latency-sweep-40g` | `test-top-latency-10g`, `-25g`, `test-top-latency-fast-40g` |
+| Latency of orders from a 60-byte template, which the 40G margin holds at their fire unless the frame has passed | none (held to the pre-FCS target) | | | 8 to 13 cycles (480 orders in two lane setups); 8 to 16 over eight seeds of `make latency-sweep-40g` | `test-top-latency-40g` |
+| Latency registers against the ports | exact | every order of the latency tests | every order | every order, triggers completing in either slot of a beat | `test-top-latency-*` |
 | Pre-FCS start, trigger 64 bytes or more before the FCS | always, at 10G | 68 positions with the 60- and 256-byte templates, none late, smallest lead 3 cycles | | | `test-top-prefcs-10g` |
 | Back-to-back 64-byte frames at minimum gap | no message missed | 600 frames, all passed and looked up | 600 frames | 600 frames, with markers and skew | `test-top-b2b-10g`, `-25g`, `-40g` |
-| Noise at 1e-4 per block | no bad order escapes, no good order killed | 12,000 frames, 41 hit, 18 orders killed, all on bad frames | 12,000 frames, 57 hit, 9 killed | 12,000 frames on four lanes, 37 hit, 7 markers hit, 1 killed | `test-top-noise-10g`, `-25g`, `-40g` |
+| Noise at 1e-4 per block | no bad order escapes, no good order killed | 18,000 frames (6,000 long), 211 hit; orders started before their verdict: 98 killed, 9,595 passed; 71 cancelled; none killed on a good frame | 19,000 frames (7,000 long), 223 hit; 90 killed, 7,644 passed; 81 cancelled | 22,000 frames on four lanes (10,000 long), 256 hit, 9 markers hit; 79 killed, 6,976 passed; 108 cancelled | `test-top-noise-10g`, `-25g`, `-40g` |
 
 | Check | Requirement | Measured | Make target |
 |---|---|---|---|
-| Clock at the ASAP7 slow corner | 2,500 ps | missed by 70 ps (ideal clock) on 43 endpoints, 41 in the feed walk; layout estimate +0.8 ps; see the known issues | `make synth` |
-| Each unit alone | 2,500 ps | every unit meets it between its own registers (smallest +124.5 ps, the TX framer); the parser and the output stage miss only from inputs taken 750 ps late | `make synth-units` |
-| Line and branch coverage | 90% each, and the test plan's cover points | 98.5% of lines and 96.9% of branches of the RTL, all 52 cover points reached | `make coverage` |
+| Clock at the ASAP7 slow corner before layout | 2,500 ps | missed by 79.9 ps (ideal clock) on 17 endpoints, 16 from the input `tx_ready[0]`; layout estimate +0.9 ps; see the known issues | `make synth` |
+| Layout at WC and BC | setup met at 2,500 ps at WC, hold met at BC, no DRC errors, every net routed | setup +280.5 ps at WC after routing (+114.6 ps after the clock tree), hold +11.5 ps at BC, 0 DRC and 0 antenna faults, every net routed; 263,338 cells, 45,541 registers, 17 macros, 46.7% of a 133,767 um2 core; 80 slew faults at WC (see the known issues) | `make pnr` |
+| Equivalence of the netlists with the RTL | a proof | exit 0 for the synthesized and the routed netlist, all 461 outputs and the pins of the 17 macros compared | `make eqcheck-synth`, `make eqcheck` |
+| Gate-level simulation of the routed netlist from X | the smoke tests pass | 4 of 4 pass from X (10G, 25G and 40G smoke, 40G kill smoke), 5 to 7 s each | `make gls` |
+| Line and branch coverage | 90% each, and the test plan's cover points | COV_RESULT | `make coverage` |
 | Kill and deskew invariants | proved at small sizes | the kill proofs at full size, and the deskew's no-loss, order, read-out and alignment-hold properties proved by induction at FIFO depths 2 and 3 | `make formal` |
 | Mutants | every one caught, at most two waived | 43 rows: 41 killed, 2 waived with their reasons | `make mutants` |
+
+`make synth-units` synthesizes each unit alone. Its table in `syn/README.rst` was last measured
+before the timing work on the feed walk, the decoder, the FCS check and the TX framer, and is not
+current for those units.
 
 ## Documents
 
@@ -91,5 +98,9 @@ design and refuses latches, combinational loops, undriven and multiply driven ne
 (every self-checking unit and top-level test), `make coverage` (the same tests under Verilator,
 with the cover points), `make formal` (the kill and deskew invariants) and `make mutants`
 (one-line faults, each against the one test that catches it). `make synth` and `make synth-units`
-synthesize the whole design and each unit, and are not part of CI. The tool commands are in
-`tools/`.
+synthesize the whole design and each unit. `make pnr` lays out the whole design from the netlist
+of `make synth` to GDS (see `pnr/README.rst`), `make eqcheck-synth` and `make eqcheck` prove the
+synthesized and routed netlists equal to the RTL, and `make gls` runs the smoke tests on the
+routed netlist (see `syn/eqcheck.rst` and `dv/gls/README.rst`). These take longer than CI allows
+on its machine and are not part of CI. `make latency-sweep-40g` runs both 40GBASE-R latency tests
+over eight seeds. The tool commands are in `tools/`.
