@@ -64,16 +64,13 @@ Each figure comes from the make target named beside it.
 | Check | Requirement | Measured | Make target |
 |---|---|---|---|
 | Clock at the ASAP7 slow corner before layout | 2,500 ps | missed by 79.9 ps (ideal clock) on 17 endpoints, 16 from the input `tx_ready[0]`; layout estimate +0.9 ps; see the known issues | `make synth` |
+| Each unit alone | 2,500 ps | every unit meets it between its own registers (smallest internal slack +227.6 ps, the TX framer); the parser, the trigger table and the output stage miss by 5.1 to 20.1 ps only from inputs taken 750 ps late | `make synth-units` |
 | Layout at WC and BC | setup met at 2,500 ps at WC, hold met at BC, no DRC errors, every net routed | setup +280.5 ps at WC after routing (+114.6 ps after the clock tree), hold +11.5 ps at BC, 0 DRC and 0 antenna faults, every net routed; 263,338 cells, 45,541 registers, 17 macros, 46.7% of a 133,767 um2 core; 80 slew faults at WC (see the known issues) | `make pnr` |
 | Equivalence of the netlists with the RTL | a proof | exit 0 for the synthesized and the routed netlist, all 461 outputs and the pins of the 17 macros compared | `make eqcheck-synth`, `make eqcheck` |
 | Gate-level simulation of the routed netlist from X | the smoke tests pass | 4 of 4 pass from X (10G, 25G and 40G smoke, 40G kill smoke), 5 to 7 s each | `make gls` |
 | Line and branch coverage | 90% each, and the test plan's cover points | 98.5% of lines and 97.1% of branches of the RTL, all 54 cover points reached | `make coverage` |
 | Kill and deskew invariants | proved at small sizes | the kill proofs at full size, and the deskew's no-loss, order, read-out and alignment-hold properties proved by induction at FIFO depths 2 and 3 | `make formal` |
 | Mutants | every one caught, at most two waived | 43 rows: 41 killed, 2 waived with their reasons | `make mutants` |
-
-`make synth-units` synthesizes each unit alone. Its table in `syn/README.rst` was last measured
-before the timing work on the feed walk, the decoder, the FCS check and the TX framer, and is not
-current for those units.
 
 ## Documents
 
