@@ -19,7 +19,16 @@
 #define AF_AM_MARKER(l)         (0x0040u + 4u * (l))
 
 #define AF_ID_VALUE             0x41463254u
-#define AF_VERSION_VALUE        0x00010000u
+
+/* VERSION: major and minor release number */
+#define AF_VERSION_MAJOR_SHIFT  16
+#define AF_VERSION_MAJOR_MASK   (0xFFFFu << 16)
+#define AF_VERSION_MINOR_SHIFT  0
+#define AF_VERSION_MINOR_MASK   (0xFFFFu << 0)
+#define AF_VERSION_MAJOR        1u
+#define AF_VERSION_MINOR        0u
+#define AF_VERSION_VALUE \
+  ((AF_VERSION_MAJOR << AF_VERSION_MAJOR_SHIFT) | (AF_VERSION_MINOR << AF_VERSION_MINOR_SHIFT))
 
 /* CTRL */
 #define AF_CTRL_ENABLE          (1u << 0)
@@ -54,6 +63,14 @@
 #define AF_FLAGS_TT_CMD_REFUSED     (1u << 4)
 #define AF_FLAGS_TR_CMD_REFUSED     (1u << 5)
 
+/* field widths of the general registers */
+#define AF_NUM_LANES            4
+#define AF_LENGTH_MASK          0xFFFu
+#define AF_IP_ID_MASK           0xFFFFu
+#define AF_AM_INTERVAL_MASK     0xFFFFu
+#define AF_AM_BIP_POS_MASK      0x7u
+#define AF_AM_MARKER_MASK       0xFFFFFFu
+
 /* reset values and limits */
 #define AF_MARGIN_10G_RESET     32u
 #define AF_MARGIN_25G_RESET     64u
@@ -73,15 +90,18 @@
 #define AF_NUM_MSG_TMPL         8
 #define AF_MT_TYPE(m)           (0x0100u + 8u * (m))
 #define AF_MT_OFFSETS(m)        (0x0104u + 8u * (m))
+#define AF_MT_TYPE_MASK         0xFFu
 #define AF_MT_TYPE_ENABLE       (1u << 31)
 #define AF_MT_INSTR_SHIFT       0
 #define AF_MT_PRICE_SHIFT       8
 #define AF_MT_QTY_SHIFT         16
+#define AF_MT_OFFSET_MIN        3u
 
 /* multicast groups, g = 0..63 */
 #define AF_NUM_GROUPS           64
 #define AF_GROUP_ADDR(g)        (0x0400u + 8u * (g))
 #define AF_GROUP_PORT(g)        (0x0404u + 8u * (g))
+#define AF_GROUP_PORT_MASK      0xFFFFu
 #define AF_GROUP_PORT_ENABLE    (1u << 31)
 
 /* order template descriptors, t = 0..15 */
@@ -95,6 +115,7 @@
 #define AF_TD_CTRL_ENABLE       (1u << 0)
 #define AF_TD_CTRL_LENGTH_SHIFT 16
 #define AF_TD_CTRL_LENGTH_MASK  (0x1FFu << 16)
+#define AF_TD_LENGTH_RESET      60u
 #define AF_TD_LENGTH_MIN        60u
 #define AF_TD_LENGTH_MAX        256u
 #define AF_TD_HDR_IP_SHIFT      0
@@ -120,12 +141,15 @@
 #define AF_TR_CMD_WRITE         (1u << 8)
 #define AF_TMPL_BYTES           256
 #define AF_TMPL_LINE_BYTES      16
+#define AF_TR_BUSY_CYCLES       64
 
 /* trigger table */
 #define AF_TT_DATA(w)           (0x1000u + 4u * (w))
 #define AF_TT_CMD               0x1010u
 #define AF_TT_RDATA(w)          (0x1020u + 4u * (w))
 #define AF_TT_RARM              0x1030u
+#define AF_TT_RARM_ARM          (1u << 0)
+#define AF_TT_DATA3_QTY_SHIFT   0
 #define AF_TT_DATA3_QTY_MASK    0x00FFFFFFu
 #define AF_TT_DATA3_TMPL_SHIFT  24
 #define AF_TT_DATA3_TMPL_MASK   (0xFu << 24)
@@ -145,6 +169,7 @@
 #define AF_TT_OP_READ           6u
 #define AF_TABLE_SETS           1024
 #define AF_TABLE_WAYS           4
+#define AF_TT_BUSY_CYCLES       256
 #define AF_TT_SET(id) \
   ((((id) & 0x3FFu) ^ (((id) >> 10) & 0x3FFu) ^ (((id) >> 20) & 0x3FFu) ^ (((id) >> 30) & 0x3u)))
 
@@ -196,6 +221,7 @@
 #define AF_LAT_MIN              0x2104u
 #define AF_LAT_MAX              0x2108u
 #define AF_LAT_COUNT            0x210Cu
+#define AF_LAT_MIN_RESET        0xFFFFFFFFu
 
 /* sequence state, c = 0..63 */
 #define AF_NUM_CHANNELS         64
