@@ -267,7 +267,8 @@ General registers
    * - 0x0004
      - ``VERSION``
      - RO
-     - 0x00010000.
+     - [15:0] ``MINOR`` and [31:16] ``MAJOR``, the release number. Release 1.0 reads
+       0x00010000.
    * - 0x0008
      - ``CTRL``
      - RW
