@@ -14,7 +14,9 @@ It is released inside the block through a two-flop synchronizer, so the block is
 ``rst_n`` is low and for the two rising edges of ``clk`` that follow its release. The first cycle
 after reset is the third cycle in which ``rst_n`` is sampled high.
 
-A reset clears all state and all configuration. While the block is in reset:
+A reset clears all state and every register. The template RAM is not cleared, and its contents
+are undefined after a reset, so software writes every template it enables again. While the block
+is in reset:
 
 * ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``, ``s_axil_bvalid`` and
   ``s_axil_rvalid`` are low, so no register transfer is accepted.
@@ -25,10 +27,10 @@ A reset clears all state and all configuration. While the block is in reset:
   by the reset is seen as errored at the far end. A request made in the last cycle of reset is
   answered with the error block in the first cycle after it.
 
-In the first cycle after reset every register holds its reset value, the datapath is disabled,
-the TX lanes answer requests made from that cycle on with idle blocks, and every AXI channel can
-complete a transfer presented in that cycle. A master may assert ``valid`` during reset and hold it; the transfer completes after
-reset like any other.
+In the first cycle after reset every register holds its reset value, the datapath is disabled, the
+TX lanes answer requests made from that cycle on with idle blocks, and every AXI channel can
+complete a transfer presented in that cycle. A master may assert ``valid`` during reset and hold
+it, and the transfer completes after reset like any other.
 
 Ports
 -----
@@ -113,10 +115,11 @@ end of the accepting cycle. A read accepted in the same cycle as a write therefo
 value, and a read accepted once ``bvalid`` has risen returns the new one. Protection bits are not
 used and there are no ``awprot`` and ``arprot`` ports.
 
-Writes honour ``wstrb`` on every read-write register (a byte whose strobe is low keeps its value).
-Command registers (``CMD``, ``TR_CMD``, ``TT_CMD``) act on every accepted write whatever the
-strobes. Writes to read-only registers are ignored. Every mapped address answers OKAY. An unmapped
-address reads as zero and answers SLVERR, and a write to it is ignored and answers SLVERR.
+Writes honour ``wstrb`` on every RW and W1C register (a byte whose strobe is low keeps its
+value). Command registers (``CMD``, ``TR_CMD``, ``TT_CMD``) act on every accepted write whatever
+the strobes. Writes to read-only registers are ignored. Every mapped address answers OKAY. An
+unmapped address reads as zero and answers SLVERR, and a write to it is ignored and answers
+SLVERR.
 
 RX copy master (AXI4-Stream, 128 bits)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -148,11 +151,11 @@ RX copy master (AXI4-Stream, 128 bits)
 
 Every frame that opens while the datapath is enabled is copied, good or bad, in the order of
 arrival. A frame is admitted when its first byte arrives only if the copy buffer (4,096 bytes) has
-room for a frame of ``MAX_FRAME`` bytes. Otherwise it is dropped whole and ``COPY_DROP`` counts it,
-so a copied frame is never cut. A frame closed at ``MAX_FRAME`` bytes is copied with those bytes and
-flagged failed. A frame closed with an error before its FCS is copied with the bytes that arrived.
-The first frame copied after a reset is flagged failed, because the host may still hold the head
-of a frame that the reset cut.
+room for a frame of ``MAX_FRAME`` bytes and fewer than 64 admitted frames wait in it. Otherwise it
+is dropped whole and ``COPY_DROP`` counts it, so a copied frame is never cut. A frame closed at
+``MAX_FRAME`` bytes is copied with those bytes and flagged failed. A frame closed with an error
+before its FCS is copied with the bytes that arrived. The first frame copied after a reset is
+flagged failed, because the host may still hold the head of a frame that the reset cut.
 
 Host TX slave (AXI4-Stream, 128 bits)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -181,13 +184,13 @@ Host TX slave (AXI4-Stream, 128 bits)
      - in, out
      - Handshake.
 
-Host frames pass through a 4,096-byte store-and-forward buffer and are sent only whole. A frame
-is sent with zero padding up to 60 bytes and a computed FCS. A frame longer than ``HOST_TX_CAP``
-is dropped whole and counted in ``HOST_OVER_CAP``. A beat whose ``tkeep`` breaks the rule above
-makes the frame count as aborted. ``tready`` is low only while the buffer lacks room for a beat. The first beat of a frame needs
-room for 60 bytes, the length every frame is padded to. A frame dropped because of ``HOST_TX_EN``
-or the reset rule is not counted in ``HOST_ABORT`` or ``HOST_OVER_CAP``, and abort wins over the
-cap when both apply.
+Host frames pass through a 4,096-byte store-and-forward buffer and are sent only whole. A frame is
+sent with zero padding up to 60 bytes and a computed FCS. A frame longer than ``HOST_TX_CAP`` is
+dropped whole and counted in ``HOST_OVER_CAP``. A beat whose ``tkeep`` breaks the rule above makes
+the frame count as aborted. ``tready`` is low only while the buffer lacks room for a beat. The first
+beat of a frame needs room for 60 bytes, the length every frame is padded to. A frame dropped
+because of ``HOST_TX_EN`` or the reset rule is not counted in ``HOST_ABORT`` or ``HOST_OVER_CAP``,
+and abort wins over the cap when both apply.
 
 While ``CTRL.HOST_TX_EN`` is low, beats are accepted and dropped. When the bit is set in the middle
 of a frame, that frame is dropped up to its ``tlast``. After a reset every beat up to and including
@@ -197,7 +200,7 @@ single beat with ``tlast`` and ``tuser[0]`` high. ``STATUS.HOST_TX_SYNC`` shows 
 ``tlast`` has been seen.
 
 Host frames are sent only while ``CTRL.ENABLE`` is high, never between two blocks of an order, and
-only while no order is queued. The choice is made when a frame's start block is chosen: a host
+only while no order is queued. The choice is made when a frame's start block is chosen. A host
 frame starts only if no order is queued and no trigger is between the table's compare stage and
 the queue at that moment. A host frame already started is finished before any order starts.
 
@@ -226,7 +229,7 @@ in. Lane 0 keeps its block lock across a mode change. Lanes 1 to 3 search for lo
 40GBASE-R, so they start afresh on entering it, and leaving it drops their block lock and marker
 lock without counting in ``LOCK_LOSS`` or ``AM_LOCK_LOSS``.
 
-While ``ENABLE`` is low, block lock still runs, but no frame is opened: a frame open when
+While ``ENABLE`` is low, block lock still runs, but no frame is opened. A frame open when
 ``ENABLE`` falls is closed with an error and fails. In 40GBASE-R that frame ends with the blocks
 that have left the deskew by then, so it can hold up to 16 bytes fewer than the blocks that were at
 ``rx_block`` before ``ENABLE`` fell, and a frame closed by a loss of signal ends the same way.
@@ -238,16 +241,18 @@ Loss of signal
 ~~~~~~~~~~~~~~
 
 A used lane that holds block lock and sees no ``rx_valid`` for 64 cycles in a row loses block lock
-as if its headers had failed, without a bit slip. ``RX_TIMEOUT`` and the lane's ``LOCK_LOSS`` count the event, and an
-open frame is closed with an error, so an order waiting on that frame is cancelled or killed and the
-transmit side is not held. The lane then looks for lock again from the next valid block.
+as if its headers had failed, without a bit slip. ``RX_TIMEOUT`` and the lane's ``LOCK_LOSS`` count
+the event, and an open frame is closed with an error, so an order waiting on that frame is cancelled
+or killed and the transmit side is not held. The lane then looks for lock again from the next valid
+block.
 
 Register map
 ------------
 
-All registers are 32 bits. Reset values are zero unless the table says otherwise. Access types
-are RW (read-write), RO (read-only), WO (write-only, reads zero), W1C (write one to clear) and
-CMD (a write starts an action, reads zero).
+All registers are 32 bits. Reset values are zero unless the table says otherwise. Bits that the
+table does not list read as zero, and writes to them are ignored. Access types are RW
+(read-write), RO (read-only), W1C (write one to clear) and CMD (a write starts an action, reads
+zero).
 
 General registers
 ~~~~~~~~~~~~~~~~~
@@ -283,7 +288,8 @@ General registers
      - RO
      - [3:0] ``BLOCK_LOCK`` per lane. [7:4] ``AM_LOCK`` per lane. [8] ``ALIGNED``. [9]
        ``LINK_UP``. [16] ``TT_BUSY``. [17] ``TR_BUSY``. [18] ``HOST_TX_SYNC``. [23:20]
-       ``QUEUE_COUNT``, orders held by the order queue (0 to 8).
+       ``QUEUE_COUNT``, orders held by the order queue (0 to 8). An order is held from the cycle
+       after its fire until it is cancelled or its last block has passed the commit point.
    * - 0x0014
      - ``FLAGS``
      - W1C
@@ -305,13 +311,13 @@ General registers
      - ``MAX_FRAME``
      - RW
      - [11:0] maximum received frame length in bytes, destination address through FCS. Reset
-       1522. The written value, after strobes and taken as a whole 32-bit number, saturates: a
-       write above 2,048 (0x10000 included) stores 2,048 and a write below 64 stores 64.
+       1522. The written value saturates, taken as a whole 32-bit number after strobes. A write
+       above 2,048 (0x10000 included) stores 2,048 and a write below 64 stores 64.
    * - 0x0028
      - ``HOST_TX_CAP``
      - RW
-     - [11:0] longest host frame, without FCS, that is sent. Reset 1514. A written value above
-       2,048, taken as a whole like ``MAX_FRAME``, stores 2,048.
+     - [11:0] longest host frame, without FCS, that is sent. Reset 1514. A write saturates at
+       the upper limit of ``MAX_FRAME`` in the same way, and has no lower limit.
    * - 0x002C
      - ``IP_ID``
      - RO
@@ -412,8 +418,8 @@ Sixteen descriptors, *t* = 0 to 15, each describe one order template in the temp
    * - 0x0808 + 32 *t*
      - ``TD_PATCH[t]``
      - RW
-     - Patch enables: [0] price, [1] quantity, [2] instrument ID, [3] IP identification, [4] client
-       sequence number.
+     - Patch enables: [0] ``PRICE``, [1] ``QTY`` (quantity), [2] ``INSTR`` (instrument ID), [3]
+       ``IPID`` (IP identification), [4] ``SEQ`` (client sequence number).
    * - 0x080C + 32 *t*
      - ``TD_OFFSETS[t]``
      - RW
@@ -426,7 +432,8 @@ Sixteen descriptors, *t* = 0 to 15, each describe one order template in the temp
    * - 0x0814 + 32 *t*
      - ``TD_STATUS[t]``
      - RO
-     - [3:0] ``IN_USE``, orders of this template in the order queue.
+     - [3:0] ``IN_USE``, orders of this template that have fired and not yet left the order
+       queue, counted from the fire cycle.
 
 A template is *busy* while its ``ENABLE`` is set or its ``IN_USE`` is not zero. A write to
 ``TD_HDR``, ``TD_PATCH`` or ``TD_OFFSETS`` of a busy template is refused and sets
@@ -514,7 +521,7 @@ Trigger table
    * - 0x1030
      - ``TT_RARM``
      - RO
-     - [0] arm bit returned by the last read command.
+     - [0] ``ARM``, the arm bit returned by the last read command.
 
 The table has 1,024 sets of four ways. Software places an instrument in the set
 ``id[9:0] ^ id[19:10] ^ id[29:20] ^ id[31:30]`` and should not store one instrument in two ways of
@@ -552,19 +559,19 @@ A command written while ``TT_BUSY`` is set, or with any other ``OP``, is refused
 ``FLAGS.TT_CMD_REFUSED``. Writes to ``TT_DATA`` while ``TT_BUSY`` is set are refused in the same
 way. After reset every entry is invalid and every arm is clear.
 
-Updates are hitless. Each lookup uses one whole version of its entry and arm: either all of a
-command's effect or none of it. A command is held while a lookup of the same set is between its
+Updates are hitless. Each lookup uses one whole version of its entry and arm, with either all of
+a command's effect or none of it. A command is held while a lookup of the same set is between its
 table read and its fire decision, and a command that lands in the cycle of a same-set fire
-decision is ordered after that lookup. Between a lookup and a command on the same entry the order is
-otherwise free: a message in flight when the command is written may see either version.
+decision is ordered after that lookup. Otherwise a lookup and a command on the same entry may come
+in either order, so a message in flight when the command is written may see either version.
 
 Counters
 ~~~~~~~~
 
-Counters are 32 bits, read-only, count one per event and wrap. Events of one kind in the same
-cycle each count, such as two lanes losing lock together or two invalid blocks in one beat. ``CMD.CNT_CLEAR`` sets all of them to
-zero at the end of the cycle after the write is accepted (the cycle in which ``bvalid`` rises), and
-an event in that cycle is lost.
+Counters are 32 bits, read-only, count one per event and wrap. Events of one kind in the same cycle
+each count, such as two lanes losing lock together or two invalid blocks in one beat.
+``CMD.CNT_CLEAR`` sets all of them to zero at the end of the cycle after the write is accepted (the
+cycle in which ``bvalid`` rises), and an event in that cycle is lost.
 
 .. list-table::
    :header-rows: 1
@@ -596,17 +603,18 @@ an event in that cycle is lost.
      - A frame closed by a control block or a start (sequence error).
    * - 0x2018
      - ``FRAME_PCS``
-     - A frame failed by a PCS error: poison, sequence error, link loss or disable.
+     - A frame with an invalid block inside it, or closed with an error.
    * - 0x201C
      - ``FCS``
      - A frame whose FCS is wrong.
    * - 0x2020
      - ``IP_HEADER``
-     - An IPv4 frame whose header checksum is wrong, or whose version is not 4, or whose IHL is
-       under 5.
+     - An IPv4 frame whose version is not 4, whose IHL is under 5, whose total length is under
+       4 IHL, or whose header checksum is wrong.
    * - 0x2024
      - ``LENGTH``
-     - An IPv4 frame whose length is not the predicted one.
+     - An IPv4 frame whose length breaks the prediction, or that ends before its IPv4 header is
+       complete.
    * - 0x2028
      - ``RUNT``
      - A frame shorter than 64 bytes.
@@ -636,10 +644,10 @@ an event in that cycle is lost.
      - A feed datagram whose payload is under 8 bytes or whose channel is 64 or more.
    * - 0x2064
      - ``FEED_SHORT``
-     - A message length under 8; the rest of the datagram is skipped.
+     - A message length under 8, which ends the walk of the datagram.
    * - 0x2068
      - ``FEED_TRUNC``
-     - A message that runs past the UDP payload.
+     - A message, or a length field, that runs past the UDP payload.
    * - 0x206C
      - ``FEED_OVERRUN``
      - A template-matched message whose fields run past its own length.
@@ -681,10 +689,10 @@ an event in that cycle is lost.
      - A host frame dropped as aborted.
    * - 0x20A0
      - ``COPY_FRAMES``
-     - A frame copied to the host.
+     - A frame admitted to the copy buffer.
    * - 0x20A4
      - ``COPY_DROP``
-     - A frame not copied for lack of room.
+     - A frame not admitted to the copy buffer.
    * - 0x20A8
      - ``FEED_FRAMES``
      - A frame that matched an enabled group.
@@ -722,12 +730,12 @@ Latency capture
      - RO
      - Orders measured since reset or clear.
 
-The latency of an order is the number of cycles from the cycle in which the block that completed
-its trigger message's fields was at ``rx_block`` to the cycle in which the order's start block is at
+The latency of an order is the number of cycles from the cycle in which the block that completed its
+trigger message's fields was at ``rx_block`` to the cycle in which the order's start block is at
 ``tx_block``. In 40GBASE-R the count starts at the latest arrival among that block and every block
 before it in the stream since alignment, so a lagging lane that carries an earlier block moves the
-start of the count. Every started order is measured, deferred ones included. The clear sets ``LAT_MIN`` to
-0xFFFFFFFF and the others to zero.
+start of the count. Every started order is measured, deferred ones included. The clear returns
+the four registers to their reset values.
 
 Sequence state
 ~~~~~~~~~~~~~~
@@ -747,11 +755,11 @@ Sequence state
    * - 0x3100
      - ``SEQ_VALID[0]``
      - RO
-     - Channels 0 to 31 that have seen a passed frame since reset or clear.
+     - Bit *c* is set once channel *c* (0 to 31) has seen a passed frame since reset or clear.
    * - 0x3104
      - ``SEQ_VALID[1]``
      - RO
-     - Channels 32 to 63.
+     - Bit *c* - 32 for channel *c* = 32 to 63.
 
 Where host and hardware meet
 ----------------------------
@@ -767,9 +775,10 @@ Where host and hardware meet
        whole version. A fire clears the arm. ``WRITE_KEEP`` never sets it. Otherwise the order of
        a command and a lookup is free.
    * - Template RAM and descriptors
-     - Writes to a busy template are refused and flagged. ``TD_SEQ`` can be written at any time: if
-       an order of the template starts in the cycle the write takes effect, that order carries the
-       old number and the register ends at the written value.
+     - Writes that would change a busy template are refused and flagged, apart from its
+       ``ENABLE`` and ``TD_SEQ``. ``TD_SEQ`` can be written at any time. If an order of the
+       template starts in the cycle the write takes effect, that order carries the old number and
+       the register ends at the written value.
    * - Staging registers
      - Writes to ``TT_DATA`` or ``TR_DATA`` while the matching command is busy are refused and
        flagged, so a command always uses the data held when it was written.
@@ -779,7 +788,7 @@ Where host and hardware meet
    * - Sequence state
      - The clear wins over a pass verdict in the same cycle. Reads are free.
    * - Group, message template, length and margin registers
-     - A write takes effect at the end of the cycle in which its ``bvalid`` rises. A frame or message being parsed at that
-       moment may see either value.
+     - A write takes effect at the end of the cycle in which its ``bvalid`` rises. A frame or
+       message being parsed at that moment may see either value.
    * - Mode and marker registers
      - Writes while enabled are ignored and flagged.
