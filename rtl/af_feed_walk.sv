@@ -181,7 +181,7 @@ module af_feed_walk
     end
   endfunction
 
-  // checker helpers
+  // byte and lane helpers
   function automatic logic byte_here(input len_t rel, input lanes_t keep_bits);
     return (rel < len_t'(BEAT_BYTES)) && keep_bits[rel[IDX_W-1:0]];
   endfunction
