@@ -1801,6 +1801,41 @@ task automatic test_host();
 endtask
 
 //----------------------------------------------------------------------------------------------
+// host frames longer than the buffer, under a cap written above it
+//----------------------------------------------------------------------------------------------
+
+// A cap written above the 4,096-byte buffer stores 2,048, so a frame longer than the buffer is
+// dropped whole and the frames behind it are sent. A stuck buffer stops host_send on tready and
+// ends the run at the watchdog.
+task automatic test_host_cap();
+  byte unsigned host[$];
+  int seen_before;
+
+  bring_up(64);
+  reg_write(addr(R_HOST_TX_CAP), 9000);
+  reg_expect(addr(R_HOST_TX_CAP), 2048, "HOST_TX_CAP after 9000");
+  counter_delta_start();
+  seen_before = host_frames_seen;
+
+  make_host_frame(host, 5000);
+  host_send(host);
+  make_host_frame(host, 2049);
+  host_send(host);
+  make_host_frame(host, 2048);
+  host_send(host);
+  make_host_frame(host, 300);
+  host_send(host);
+  settle(3000);
+
+  if (host_frames_seen != seen_before + 2) begin
+    fail($sformatf("%0d host frames sent around the cap, expected 2", host_frames_seen - seen_before));
+  end
+  read_counters();
+  if (counter_delta(38) != 2) fail($sformatf("HOST_OVER_CAP moved by %0d, expected 2", counter_delta(38)));
+  finish_test();
+endtask
+
+//----------------------------------------------------------------------------------------------
 // reset in mid-traffic, and host TX across a reset
 //----------------------------------------------------------------------------------------------
 
@@ -2271,6 +2306,7 @@ task automatic run_test(input string name);
     "boundary": test_boundary40();
     "los": test_los();
     "host": test_host();
+    "host-cap": test_host_cap();
     "reset": test_reset();
     "hitless": test_hitless();
     "regs": test_regs();

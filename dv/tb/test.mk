@@ -245,6 +245,13 @@ test-top-host-10g: $(TB_DEPS)
 	$(call tb_sim,host-10g,host,0,91,$(call sim_plusarg,WATCHDOG=400000))
 	$(call tb_pcap,host-10g,20)
 
+# a cap written above the buffer, and host frames longer than the buffer
+test-top-host-cap-10g: $(TB_DEPS)
+	$(call tb_sim,host-cap-10g,host-cap,0,94,)
+
+test-top-host-cap-40g: $(TB_DEPS)
+	$(call tb_sim,host-cap-40g,host-cap,2,95,)
+
 test-top-reset-10g: $(TB_DEPS)
 	$(call tb_sim,reset-10g,reset,0,101,)
 	$(call tb_pcap,reset-10g,4)
