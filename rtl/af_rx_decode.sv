@@ -137,6 +137,22 @@ module af_rx_decode
     return bits;
   endfunction
 
+  typedef struct packed {
+    block_decode_t decode;
+    logic [CODES-1:0] code_used;
+  } terminate_decode_t;
+
+  // A terminate block with n data bytes carries control codes n + 1 to 7. Every call takes a
+  // constant, so each case arm below still decodes to constants alone.
+  function automatic terminate_decode_t terminate_decode(input int unsigned data_bytes);
+    terminate_decode_t result;
+    result = '0;
+    result.decode.kind = CLASS_TERMINATE;
+    result.decode.end_bytes = 4'(data_bytes);
+    result.code_used = {CODES{1'b1}} << (data_bytes + 1);
+    return result;
+  endfunction
+
   function automatic block_decode_t classify(input logic [1:0] header,
                                              input logic [PAYLOAD_W-1:0] bits);
     block_decode_t decode;
@@ -166,45 +182,14 @@ module af_rx_decode
         decode.kind = CLASS_START;
         decode.start_at = LANE4_OFFSET;
       end
-      BT_T0: begin
-        decode.kind = CLASS_TERMINATE;
-        decode.end_bytes = 4'd0;
-        code_used = 8'b1111_1110;
-      end
-      BT_T1: begin
-        decode.kind = CLASS_TERMINATE;
-        decode.end_bytes = 4'd1;
-        code_used = 8'b1111_1100;
-      end
-      BT_T2: begin
-        decode.kind = CLASS_TERMINATE;
-        decode.end_bytes = 4'd2;
-        code_used = 8'b1111_1000;
-      end
-      BT_T3: begin
-        decode.kind = CLASS_TERMINATE;
-        decode.end_bytes = 4'd3;
-        code_used = 8'b1111_0000;
-      end
-      BT_T4: begin
-        decode.kind = CLASS_TERMINATE;
-        decode.end_bytes = 4'd4;
-        code_used = 8'b1110_0000;
-      end
-      BT_T5: begin
-        decode.kind = CLASS_TERMINATE;
-        decode.end_bytes = 4'd5;
-        code_used = 8'b1100_0000;
-      end
-      BT_T6: begin
-        decode.kind = CLASS_TERMINATE;
-        decode.end_bytes = 4'd6;
-        code_used = 8'b1000_0000;
-      end
-      BT_T7: begin
-        decode.kind = CLASS_TERMINATE;
-        decode.end_bytes = 4'd7;
-      end
+      BT_T0: {decode, code_used} = terminate_decode(0);
+      BT_T1: {decode, code_used} = terminate_decode(1);
+      BT_T2: {decode, code_used} = terminate_decode(2);
+      BT_T3: {decode, code_used} = terminate_decode(3);
+      BT_T4: {decode, code_used} = terminate_decode(4);
+      BT_T5: {decode, code_used} = terminate_decode(5);
+      BT_T6: {decode, code_used} = terminate_decode(6);
+      BT_T7: {decode, code_used} = terminate_decode(7);
       default: begin
         decode.kind = CLASS_INVALID;
       end
