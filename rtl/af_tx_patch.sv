@@ -47,6 +47,18 @@ module af_tx_patch
     return !index[POS_W] && (index[POS_W-1:0] < POS_W'(size));
   endfunction
 
+  // Byte of a little-endian field of size bytes at a frame position, or the template byte. Every
+  // call takes a constant size, so a word field selects from its four bytes alone.
+  function automatic logic [7:0] field_byte(
+      input logic [7:0] template_byte, input logic enable, input logic [POS_W-1:0] pos,
+      input logic [POS_W-1:0] offset, input int unsigned size, input logic [63:0] value);
+    logic [POS_W:0] index;
+    logic [2:0] byte_index;
+    index = field_index(pos, offset);
+    byte_index = (size > WORD_BYTES) ? index[2:0] : {1'b0, index[1:0]};
+    return (enable && in_field(index, 4'(size))) ? value[{byte_index, 3'b000}+:8] : template_byte;
+  endfunction
+
   // ~(~C + W) with the end-around carry taken by a carry-select pair
   function automatic logic [SUM_W-1:0] csum_update(input logic [SUM_W-1:0] csum,
                                                    input logic [SUM_W-1:0] words);
@@ -100,27 +112,16 @@ module af_tx_patch
 
     line_out = line_in;
     for (int unsigned lane = 0; lane < LINE_BYTES; lane++) begin
-      pos   = {line_index, BYTE_W'(lane)};
+      pos = {line_index, BYTE_W'(lane)};
 
-      index = field_index(pos, desc.price_off);
-      if (desc.patch_price && in_field(index, 4'(PRICE_BYTES))) begin
-        line_out[lane] = price[{index[2:0], 3'b000}+:8];
-      end
-
-      index = field_index(pos, desc.qty_off);
-      if (desc.patch_qty && in_field(index, 4'(WORD_BYTES))) begin
-        line_out[lane] = qty[{index[1:0], 3'b000}+:8];
-      end
-
-      index = field_index(pos, desc.instr_off);
-      if (desc.patch_instr && in_field(index, 4'(WORD_BYTES))) begin
-        line_out[lane] = instr[{index[1:0], 3'b000}+:8];
-      end
-
-      index = field_index(pos, desc.seq_off);
-      if (desc.patch_seq && in_field(index, 4'(WORD_BYTES))) begin
-        line_out[lane] = seq[{index[1:0], 3'b000}+:8];
-      end
+      line_out[lane] =
+          field_byte(line_out[lane], desc.patch_price, pos, desc.price_off, PRICE_BYTES, price);
+      line_out[lane] =
+          field_byte(line_out[lane], desc.patch_qty, pos, desc.qty_off, WORD_BYTES, 64'(qty));
+      line_out[lane] =
+          field_byte(line_out[lane], desc.patch_instr, pos, desc.instr_off, WORD_BYTES, 64'(instr));
+      line_out[lane] =
+          field_byte(line_out[lane], desc.patch_seq, pos, desc.seq_off, WORD_BYTES, 64'(seq));
 
       // IP identification, big-endian
       index = {1'b0, pos} - ({1'b0, desc.ip_off} + IP_ID_OFFSET);
