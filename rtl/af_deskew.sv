@@ -23,10 +23,10 @@ module af_deskew
     output events_t               events
 );
 
-  localparam int unsigned PTR_W = unsigned'((DEPTH > 1) ? $clog2(DEPTH) : 1);
+  localparam int unsigned PTR_W = unsigned'($clog2(DEPTH));
   localparam int unsigned COUNT_W = unsigned'($clog2(DEPTH + 1));
   localparam int unsigned LANE_W = unsigned'($clog2(LANES));
-  localparam int unsigned PCS_W = 2;
+  localparam int unsigned PCS_W = LANE_W;
   localparam int unsigned CHECK_W = 32;
   localparam int unsigned RECENT_BLOCKS = 40;
   localparam int unsigned RECENT_W = unsigned'($clog2(RECENT_BLOCKS + 1));
@@ -118,7 +118,7 @@ module af_deskew
   logic filling;
   logic fill_abort;
   logic fill_overflow;
-  logic fill_done;
+  logic all_started;
   logic flush;
   logic overflow_any;
   logic [LANE_W-1:0] lane_a;
@@ -169,7 +169,7 @@ module af_deskew
   // lane inputs
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      slot_in[lane] = lane_blk[lane].valid && am_state[lane].marker;
+      slot_in[lane] = am_state[lane].marker;
       data_in[lane] = lane_blk[lane].valid && !am_state[lane].marker;
       accept[lane] = data_in[lane] && (aligned || (filling && started[lane]));
       in_entry[lane].first = after_marker[lane];
@@ -231,7 +231,7 @@ module af_deskew
   assign fill_abort = filling && lane_bad;
   assign fill_overflow = filling && !lane_bad && overflow_any;
   assign started_next = started | slot_in;
-  assign fill_done = filling && !lane_bad && !overflow_any && (&started_next);
+  assign all_started = &started_next;
   assign flush = (align_state == ALIGN_IDLE) || fill_abort || fill_overflow || drop;
   assign align_event = (drop && active) || fill_overflow;
 
@@ -277,7 +277,7 @@ module af_deskew
           started <= started_next;
           if (fill_abort || fill_overflow) begin
             align_state <= ALIGN_IDLE;
-          end else if (fill_done) begin
+          end else if (all_started) begin
             align_state <= ALIGN_DONE;
           end
         end
@@ -321,13 +321,13 @@ module af_deskew
       stamp_seen <= 1'b0;
     end else if (pop_b) begin
       next_pcs     <= next_pcs + TWO_PCS;
-      order_lane   <= lane_order_t'({order_lane[1:0], order_lane[3:2]});
+      order_lane   <= lane_order_t'({order_lane[SLOTS-1:0], order_lane[LANES-1:SLOTS]});
       stamp_seen   <= 1'b1;
       stamp_latest <= stamp_1;
       round_first  <= round_start_b ? pick_b.first : round_a;
     end else if (pop_a) begin
       next_pcs     <= next_pcs + ONE_PCS;
-      order_lane   <= lane_order_t'({order_lane[0], order_lane[3:1]});
+      order_lane   <= lane_order_t'({order_lane[0], order_lane[LANES-1:1]});
       stamp_seen   <= 1'b1;
       stamp_latest <= stamp_0;
       round_first  <= round_a;
@@ -523,9 +523,12 @@ module af_deskew
   end
 
   // checks
-  a_slot_order :
-  assert property (@(posedge clk) disable iff (!rst_n) !out_blk[1].valid || out_blk[0].valid)
-  else $error("af_deskew: slot 1 without slot 0");
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_input_check
+    a_marker_valid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !am_state[lane].marker || lane_blk[lane].valid)
+    else $error("af_deskew: lane %0d marker slot without a block", lane);
+  end
 
   a_pcs_order :
   assert property (@(posedge clk) disable iff (!rst_n)
