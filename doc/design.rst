@@ -29,65 +29,160 @@ Units
    af_order_queue -> af_tx_framer (+ host TX buffer <- s_axis_tx) -> af_tx_commit -> af_tx_lanes
    af_regs <-> AXI4-Lite, configuration, counters, latency capture
 
+Every module of the RTL is listed below in pipeline order, with the unit it is placed in. Units
+that would make long files are split into submodules.
+
 .. list-table::
    :header-rows: 1
-   :widths: 20 80
+   :widths: 20 16 64
 
-   * - Unit
+   * - Module
+     - Placed in
      - Job
+   * - ``af_t2t_top``
+     - (top)
+     - Places the units, drives the 16-bit cycle stamp, picks the used lanes and the link state
+       for the mode, and sums the counter events.
+   * - ``af_reset_sync``
+     - top
+     - Two-flop reset synchronizer.
    * - ``af_lane_lock``
-     - Lane input register, sync-header lock (64 good headers to lock, 16 bad in a window of 64 to
-       lose it), bit slip and the loss-of-signal timer.
-   * - ``af_am_lock``, ``af_deskew``
-     - 40GBASE-R only: marker lock, lane number, BIP check, deskew FIFOs of 48 blocks and lane
-       reorder.
+     - top, x4
+     - Lane input register, sync-header lock (64 good headers to lock, 16 bad in a window of 64
+       to lose it), bit slip and the loss-of-signal timer.
+   * - ``af_am_lock``
+     - top, x4
+     - 40GBASE-R marker lock, PCS lane number and BIP3 check of one lane.
+   * - ``af_deskew``
+     - top
+     - 40GBASE-R deskew FIFOs of 48 blocks, alignment, lane reorder and read-out of up to two
+       blocks per cycle.
    * - ``af_rx_decode``
+     - top
      - Descrambler over the beat, block decode into the beat format below, the receive rules.
    * - ``af_frame_parser``
-     - Frame offsets, Ethernet, VLAN, IPv4 and UDP fields, the group match, the IPv4 header
-       checksum, the length prediction and live count, runt and giant, frame ID allocation and
-       the feed message walk.
-   * - ``af_fcs_check``, ``af_verdict``
-     - CRC-32 of every frame and the verdict table of the last 16 frame IDs.
+     - top
+     - Frame IDs, Ethernet, VLAN, IPv4 and UDP fields, the group match, the length prediction
+       and live count, runt and giant, and the causes of every frame.
+   * - ``af_hdr_capture``
+     - parser
+     - Frame bytes 12 to 41, held so that a header field is read at any alignment.
+   * - ``af_ipv4_csum``
+     - parser
+     - IPv4 header checksum.
+   * - ``af_feed_walk``
+     - parser
+     - Feed message walk, two length prefixes per beat, with the message template match on the
+       type byte.
+   * - ``af_fcs_check``
+     - top
+     - CRC-32 of every frame.
+   * - ``af_verdict``
+     - top
+     - Verdict table of the 16 frame IDs, the broadcast, and the verdict and cause counts.
    * - ``af_feed_framer``
-     - Feed packet header, sequence tracking, message template match, field extraction and the
-       hash.
+     - top
+     - Feed packet header, sequence tracking, field extraction and the set hash.
    * - ``af_trigger_table``
+     - top
      - Four ways of 1,024 sets in single-port SRAM, arm bits, compare, speculation check at fire,
        host commands.
    * - ``af_order_queue``
-     - Eight fired orders in order, each following its frame's verdict until its commit point has
-       passed.
+     - top
+     - Eight fired orders in fire order, the start rule and cancels. Each entry follows its
+       frame's verdict until the order's last block has been sent.
    * - ``af_tx_framer``
-     - Frame selection, template RAM, patching and checksums, CRC-32, 64b/66b encoding, host TX
-       buffer.
+     - top
+     - Frame selection, the line FIFO, the kept pre-read lines and 64b/66b encoding.
+   * - ``af_tx_line_read``
+     - TX framer
+     - Line reads from the template RAM and the host TX buffer, the pre-read of lines 0 and 1,
+       and the host's template RAM commands.
+   * - ``af_tx_patch``
+     - TX framer
+     - Field patches and checksum rewrites of one 16-byte line.
+   * - ``af_tx_udp_sum``
+     - TX framer
+     - UDP checksum sum of an order's patched fields.
+   * - ``af_tx_block_write``
+     - TX framer
+     - Writes the start, data, FCS, terminate and idle blocks into the block stream.
+   * - ``af_tx_stream``
+     - block writer
+     - Block stream of eight blocks, two writes and two reads per cycle.
+   * - ``af_tx_crc``
+     - block writer
+     - CRC-32 over the patched lines.
+   * - ``af_tx_tail``
+     - block writer
+     - The FCS, terminate and gap idle blocks that close a frame.
+   * - ``af_host_tx``
+     - TX framer
+     - Host TX store-and-forward buffer.
    * - ``af_tx_commit``
+     - top
      - The commit point between the framer and the output stage.
    * - ``af_tx_lanes``
-     - Late-binding output stage, scrambler, and in 40G lane distribution, markers and BIP.
+     - top
+     - Late-binding output stage, scrambler, and in 40G the block FIFO, lane distribution,
+       markers and BIP.
    * - ``af_rx_copy``
+     - top
      - Copy of every frame to the host through a 4 KB buffer.
    * - ``af_regs``
-     - AXI4-Lite slave, configuration, staging registers, counters and latency capture.
+     - top
+     - AXI4-Lite slave, configuration, flags and status.
+   * - ``af_regs_tmpl``
+     - registers
+     - Order template descriptors, ``TD_SEQ``, and the staging registers and commands of the
+       template RAM and the trigger table, with their refusals.
+   * - ``af_counters``
+     - registers
+     - Event counters and latency capture.
+   * - ``af_ram_sp``, ``af_ram_1r1w``, ``af_fifo``
+     - several
+     - Single-port RAM, RAM with one write and one read port, and show-ahead FIFO in flops.
 
-Several units are split into submodules to keep each file readable. The frame parser uses
-``af_hdr_capture`` (header bytes), ``af_ipv4_csum`` (the header checksum) and ``af_feed_walk`` (the
-message walk). The TX framer uses ``af_tx_line_read`` (template RAM and host buffer reads),
-``af_tx_patch`` (field patches), ``af_tx_udp_sum`` (the UDP checksum sums), ``af_tx_block_write`` with ``af_tx_stream``, ``af_tx_crc`` and
-``af_tx_tail`` (block building, CRC and terminate), and ``af_host_tx`` (the host TX buffer). The
-registers use ``af_regs_tmpl`` (descriptors, staging and commands) and ``af_counters``.
+Two packages go with them: ``af_pkg`` holds the sizes, constants, structs and counter indices,
+and ``af_regs_pkg`` the register map decode and byte strobes.
 
-RAMs, FIFOs and the reset synchronizer sit behind ``af_ram_sp``, ``af_ram_1r1w``, ``af_fifo`` and
-``af_reset_sync``. The RAM wrappers use flops up to 4,096 bits and the ASAP7 macros above that.
-The two large memories are the trigger table (1,024 x 512, eight ``fakeram7_256x256`` macros in
-four rows of 256 words by two columns of 256 bits) and the template RAM (one single-port 256 x 128).
+The RAM wrappers build a memory of up to 4,096 bits from flops and tile the ASAP7 macros above
+that. ``af_ram_sp`` uses ``fakeram7_256x256`` when the width is a multiple of 256 bits and
+``fakeram_256x128`` otherwise, and ``af_ram_1r1w`` uses ``fakeregfile_128x64``. The design holds
+17 macros. The deskew FIFOs (48 entries of 83 bits per lane) and every ``af_fifo`` stay in flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 20 40
+
+   * - Memory
+     - Words x bits
+     - Wrapper
+     - Macros
+   * - Trigger table
+     - 1,024 x 512
+     - ``af_ram_sp``
+     - Eight ``fakeram7_256x256``, four rows of 256 words by two columns of 256 bits.
+   * - Template RAM
+     - 256 x 128
+     - ``af_ram_sp``
+     - One ``fakeram_256x128``.
+   * - Host TX buffer
+     - 256 x 128
+     - ``af_ram_1r1w``
+     - Four ``fakeregfile_128x64``, two rows by two columns.
+   * - RX copy buffer
+     - 256 x 128
+     - ``af_ram_1r1w``
+     - Four ``fakeregfile_128x64``, two rows by two columns.
 
 Interfaces between units
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Units pass structs from ``af_pkg`` as type parameters, and take the one configuration struct
-``af_cfg_t``. Counter events leave each unit as one bit per counter (``af_events_t``), and a unit
-that can see two events of one kind in a cycle reports the second on a second vector. The top sums
+Units pass structs from ``af_pkg`` as type parameters. The registers drive the configuration
+struct ``af_dp_cfg_t``, and each unit takes the whole struct or the part it needs. Counter events
+leave each unit as one bit per counter (``af_events_t``), and a unit that can see two events of
+one kind in a cycle reports the second on a second vector. The top sums
 the vectors of every unit into ``af_event_counts_t``, so two lanes that lose lock together, two
 invalid blocks in one beat or two frames failing one check in one cycle each count. The main
 structs are:
@@ -107,13 +202,14 @@ structs are:
      - Marker lock, the PCS lane number the lane carries, and whether the lane's input register
        holds a marker at its expected position.
    * - ``af_beat_t``
-     - decode to parser, FCS check, RX copy
+     - decode to parser and FCS check
      - 16 data bytes, per-byte ``keep`` of frame bytes, ``sof`` with the index of the first frame
        byte, ``close`` for a frame ended by a start ahead of it, ``eof``, ``err``, and a stamp per
        slot (an empty slot carries the other slot's stamp).
    * - ``af_pbeat_t``
-     - parser to FCS check and RX copy
-     - The beat with the frame ID of the frame it carries.
+     - parser to RX copy
+     - The beat cut at ``MAX_FRAME``, with the frame ID of the frame it carries and, with
+       ``close``, the ID of the frame that ends.
    * - ``af_parse_evt_t``
      - parser to verdict
      - ID allocation, early failure with cause, end of parsing with the final causes.
@@ -121,11 +217,12 @@ structs are:
      - FCS check to verdict
      - One result per frame end.
    * - ``af_vbc_t``
-     - verdict to table, queue, commit, feed framer, RX copy
-     - Verdict broadcast. The table's state per ID is also exported.
+     - verdict to table, queue, feed framer, RX copy
+     - Verdict broadcast. The state of every ID is also exported to the table and the queue.
    * - ``af_rx_live_t``
      - parser to table and queue
-     - Frame ID of the open frame and the bytes still to come through its FCS.
+     - Frame ID of the open frame and, once the prediction is known, the bytes still to come
+       through its FCS.
    * - ``af_walk_t``
      - parser to feed framer
      - Beat with message positions and the matched message template of each, one stage ahead of
@@ -135,15 +232,21 @@ structs are:
      - Set, instrument, price, quantity, frame ID, and the stamp of the slot that holds the last
        field byte. Combinational in the extract stage so the set reaches the SRAM pins in that
        cycle.
+   * - ``af_tmpl_pre_t``
+     - table to framer
+     - Template of a candidate hit at the compare stage, which starts the pre-read of its lines 0
+       and 1.
    * - ``af_fire_t``
      - table to queue, framer, output stage
-     - The fire register.
+     - The fire register, with ``start_ok`` when the start rule allowed the order at the compare
+       stage.
    * - ``af_order_t``
      - queue to framer
      - Fired order with the descriptor fields taken at fire.
    * - ``af_txblk_t``
      - framer to commit to output stage
-     - One unscrambled block with its order index, FCS byte mask and commit and terminate marks.
+     - One unscrambled block with its order index, start, commit, terminate and last marks,
+       FCS byte mask and stamp.
        The stream moves in two slots (slot 1 valid only with slot 0), and the taker answers in
        the same cycle with the number of blocks it took, 0 to 2, slot 0 first.
 
@@ -227,13 +330,16 @@ Cycle 0 is the cycle in which the block that completes the trigger fields is at 
      - 6--8
      - 7--13
    * - Start block at ``tx_block``
-     - at most 9 (25G: 7)
-     - at most 14 (13 without a TX marker round)
+     - 7 to 9 (25G: 7)
+     - 8 to 14 (8 to 13 without a TX marker round)
 
 The macro registers its own address, so the SRAM read and the compare share one cycle. The start
 block is a constant, and the fire register drives it straight into the output stage. The template
 RAM read starts from the compare stage, because the template index is in the table entry, so the
 first data beat is ready one cycle after the fire. The requirement is 16 cycles in every mode.
+``test-top-latency-10g`` measures 7 to 9 cycles, ``test-top-latency-25g`` 7 and
+``test-top-latency-fast-40g`` 8 to 13, and ``make latency-sweep-40g`` reaches 14 over its eight
+seeds.
 
 The decode stage handles two blocks in one cycle without putting slot 1 behind slot 0. Slot 1 is
 descrambled and classified both with the history that slot 0's block leaves and with the held
@@ -266,8 +372,10 @@ Receive rules
 
 The link must be up and the datapath enabled for frames to be received. In 10GBASE-R and
 25GBASE-R the link is up while lane 0 holds block lock, and in 40GBASE-R as the 40GBASE-R section
-gives. The descrambler runs on every valid block of a locked lane, in 40GBASE-R on the read-out
-stream, slot 0 before slot 1. Blocks are decoded as in IEEE 802.3 Clause 49, slot by slot:
+gives. The descrambler takes every valid block of lane 0 whether or not the lane is locked, so the
+first block after lock is descrambled correctly. In 40GBASE-R it takes the read-out stream, slot 0
+before slot 1. Only blocks that arrive while the link is up are decoded, and their invalid blocks
+count whether or not the datapath is enabled. Blocks are decoded as in IEEE 802.3 Clause 49, slot by slot:
 
 * A start block (type 0x78 with /S/ in lane 0, or 0x33 and 0x66 with /S/ in lane 4) opens a frame.
   The seven bytes after /S/ are preamble and SFD and are not checked. The frame's first byte is
@@ -361,8 +469,8 @@ Verdict timing
 Fail is broadcast as soon as any cause is known, and it is final. Pass is broadcast at most *V*
 cycles after the cycle in which the block that ends the frame (the terminate, or the block that
 closes it) is at ``rx_block``, with *V* = 5 in 10GBASE-R and 25GBASE-R and *V* = 6 in 40GBASE-R,
-where it is counted from the block's stamp as the deskew gives it. The verdict table keeps the state of the last 16 IDs (free, pending, pass, fail) and
-broadcasts each verdict once.
+where it is counted from the block's stamp as the deskew gives it. The verdict table keeps the
+state of the last 16 IDs (free, pending, pass, fail) and broadcasts each verdict once.
 
 The FCS check takes one beat per cycle and gives its result one cycle after the beat leaves the
 decoder, in the same cycle as the parser's done event for the frame. The broadcast follows one
@@ -494,15 +602,18 @@ Host frames are sent only when no order is queued, and frames switch only at fra
 Margin *M*
 ~~~~~~~~~~
 
-*M* must cover everything between the start decision and the commit read. Take 10GBASE-R, where
-the port moves *b* = 3.125 bytes per cycle in both directions. When the start decision is taken in
-cycle *t*, the live count reflects the block that was at ``rx_block`` two cycles earlier. The last
-FCS byte arrives *R* / *b* cycles after that block, and when it ends a block it is followed by a
-terminate with zero data bytes, 8 / *b* cycles later. Pass is then broadcast within *V* = 5 cycles,
-and the commit stage passes a same-cycle broadcast straight through. On the transmit side the
-start block leaves at the earliest one cycle after the decision, and the block that holds the
-first FCS byte is requested after at least *F* - 7 bytes have been sent. With one cycle of RX
-valid jitter and one of TX request jitter, a good order is never killed when
+*M* must cover everything between the start decision and the commit read. Take 10GBASE-R, where the
+port moves *b* = 3.125 bytes per cycle in both directions. When the start decision is taken in
+cycle *t*, the live count reflects a block that was at ``rx_block`` at least two cycles earlier.
+The live count is at the parser output three cycles after its block was at ``rx_block``, so the lag
+is three at the table's compare stage and four in the queue, which registers the rule. A longer lag
+only brings the FCS earlier, so we take two. The last FCS byte arrives *R* / *b* cycles after that
+block, and when it ends a block it is followed by a terminate with zero data bytes, 8 / *b* cycles
+later. Pass is then broadcast within *V* = 5 cycles, and the commit stage passes a same-cycle
+broadcast straight through. On the transmit side the start block leaves at the earliest one cycle
+after the decision, and the block that holds the first FCS byte is requested after at least *F* - 7
+bytes have been sent. With one cycle of RX valid jitter and one of TX request jitter, a good order
+is never killed when
 
 *R* + 8 + 7 + *b* (*V* - 2 - 1 + 2) <= *F*,
 
@@ -597,16 +708,16 @@ block. The next frame can be chosen in the cycle the FCS and terminate go in, so
 follows the gap's last idle at once, and back-to-back frames of 60 bytes keep up with the line
 rate. Host frames follow each other like orders.
 
-The 40GBASE-R margin defers an order at its fire unless its frame has already passed, and the
-queue then starts it a cycle or two later, once its trigger frame has passed. For that case the framer keeps the pre-read lines
-0 and 1 while the fired order waits at the head of the queue and no new fire comes. When the queue
-starts it, the order starts from them as on the fast path: ``fast_start`` is raised in that cycle,
-the output stage sends the start block with the stamp still held in the fire register, and two
-data blocks are in the stream in the next cycle. The order carries the ``TD_SEQ`` of the cycle it
-starts in, so the framer takes its UDP checksum sum again in every cycle the lines are kept. A new
-fire, or the order leaving the queue
-unstarted, drops the two lines over two cycles. No frame is chosen in the first of them, and the
-queue's head can start in the second the usual way.
+The 40GBASE-R margin defers an order at its fire unless its frame has already passed, and the queue
+then starts it a cycle or two later, once its trigger frame has passed. For that case the framer
+keeps the pre-read lines 0 and 1 while the fired order waits at the head of the queue and no new
+fire comes. When the queue starts it, the order starts from them as on the fast path:
+``fast_start`` is raised in that cycle, the output stage sends the start block with the stamp still
+held in the fire register, and two data blocks are in the stream in the next cycle. The order
+carries the ``TD_SEQ`` of the cycle it starts in, so the framer takes its UDP checksum sum again in
+every cycle the lines are kept. A new fire, or the order leaving the queue unstarted, drops the two
+lines over two cycles. No frame is chosen in the first of them, and the queue's head can start in
+the second the usual way.
 
 In 10GBASE-R and 25GBASE-R the output stage takes one block per request, so the framer has no
 need to hurry, and the cycle it becomes free decides when the queue starts or cancels the next
@@ -780,12 +891,12 @@ Transmit
 
 In 40GBASE-R the four lanes request in the same cycle, at least two cycles apart, and
 ``af_tx_lanes`` answers each request round one cycle later with four blocks in PCS lane order, PCS
-lane *l* on lane *l*. The blocks wait in an eight-entry block FIFO, which takes up to two blocks
-per cycle from the commit point while three entries are free. The start block of a fast-path order
-is written into the FIFO in its ``fast_start`` cycle, behind any blocks taken in that cycle, and
-the third free entry keeps room for it. Every cycle the next round is built from the FIFO head and
-scrambled as one stream, PCS lane 0 first, with the state carried from round to round, so a request
-only loads the lane registers.
+lane *l* on lane *l*. The blocks wait in an eight-entry block FIFO, which takes two blocks per
+cycle from the commit point while three entries are free, and one while two are. The start block of
+a fast-path order is written into the FIFO in its ``fast_start`` cycle, behind any blocks taken in
+that cycle, and the third free entry keeps room for it. Every cycle the next round is built from
+the FIFO head and scrambled as one stream, PCS lane 0 first, with the state carried from round to
+round, so a request only loads the lane registers.
 
 Every ``AM_INTERVAL`` + 1 rounds a marker round is sent instead, each lane with its own marker and
 BIP3 over its blocks since its previous marker. BIP3 is gathered from the lane registers in the
