@@ -2,15 +2,15 @@ Test plan
 =========
 
 The block is verified at three levels. The units whose corner cases are hard to reach from the
-ports have testbenches of their own, each with its own model: the lane lock, the decoder, the
-deskew with the marker lock, the parser with the feed framer, the FCS check with the verdict and
-the RX copy, the trigger table, the commit point with the output stage, and the TX framer's
-start from kept pre-read lines. Everything
-else is tested at the top level, where a lane model drives the receive lanes, a gearbox model
-requests transmit blocks, and the C reference model predicts every frame, kill and counter. The
-safety core (order queue and commit point) is also proved formally, and the deskew's no-loss
-invariant is proved formally at small sizes. Every test is a make target
-with a fixed seed, and ``make test`` runs them all.
+ports have testbenches of their own, each with its own model: the lane lock, the marker lock, the
+decoder, the deskew with the marker lock, the parser with the feed framer, the FCS check with the
+verdict and the RX copy, the trigger table, the commit point with the output stage, and the TX
+framer's start from kept pre-read lines. Everything else is tested at the top level, where a lane
+model drives the receive lanes, a gearbox model requests transmit blocks, and the C reference
+model predicts every frame, kill and counter. The safety core (order queue and commit point) is
+also proved formally, and the deskew's no-loss invariant is proved formally at small sizes. Every
+test is a make target with a fixed seed. ``make test`` runs the unit, model and top-level tests,
+``make formal`` the proofs and ``make gls`` the netlist runs.
 
 Requirement targets
 -------------------
@@ -32,25 +32,29 @@ Requirement targets
        its orders at the fire unless the frame has already passed, which is the usual case, so
        ``test-top-latency-40g`` measures orders that start at their fire on a passed frame, and
        deferred ones. In 40GBASE-R the latency registers are read after every order and must
-       equal the count from the ports. Each 40G latency test runs twice: once with one lane 32
-       blocks late, and once with the lanes in step and new lane phases every four orders, so
-       that triggers also complete in beats whose two slots carry different stamps. Both 40G
-       latency tests fail on a copy of the design whose slot 0 takes slot 1's stamp, and on one
-       whose slot 1 stamp is a cycle late. ``make latency-sweep-40g`` runs both over eight seeds
+       equal the count from the ports. Each 40G latency test runs twice, 240 orders with one lane
+       32 blocks late and 240 with the lanes in step and new lane phases every four orders, so
+       that triggers also complete in beats whose two slots carry different stamps. Markers come
+       every 128 blocks. ``make latency-sweep-40g`` runs both 40G latency tests over eight seeds
        each, outside CI.
    * - Latency of 16 cycles or fewer in 40GBASE-R for orders that start at once, TX idle
      - ``test-top-latency-fast-40g``
-     - The same count with a 256-byte template and at most 132 bytes of the trigger frame after
-       the trigger fields, so that R + M <= F holds at the fire with the reset margin. Every TX
-       request phase, the completing block on each PCS lane, one lane 32 blocks late, and
-       triggers timed so that many orders have a TX marker round just before their start.
+     - The same count with a 256-byte template (F = 264) and at most 136 bytes of the trigger
+       frame, FCS included, after the trigger fields, so that R + M <= F holds at the fire with
+       the reset margin. The test fails if a frame leaves more. Every TX request phase, the
+       completing block on each PCS lane, and triggers timed so that many orders have a TX marker
+       round just before their start. It runs 480 orders with one lane 32 blocks late and 480
+       with the lanes in step, and reads the latency registers after every order.
    * - Pre-FCS start at 10G
      - ``test-top-prefcs-10g``
-     - Trigger fields from 64 bytes before the FCS to the first message of a 1,500-byte frame,
-       60-byte and 256-byte templates.
+     - Trigger fields at 34 positions from 64 bytes before the FCS to the first message of a
+       1,500-byte frame, with the 60-byte and the 256-byte template. Every start block must reach
+       ``tx_block`` before the frame's FCS reaches ``rx_block``.
    * - Back-to-back 64-byte frames
      - ``test-top-b2b-10g``, ``-25g``, ``-40g``
-     - No frame or message missed at the minimum gap, in 40GBASE-R with markers and skew.
+     - 600 64-byte feed frames, 400 at a 12-byte gap and 200 with each start in the block after
+       the terminate. Every frame must pass and count in ``FEED_FRAMES``, every message must match
+       and be looked up, and no sequence error may count. In 40GBASE-R with markers and skew.
    * - Noise at 1e-4 per block
      - ``test-top-noise-10g``, ``-25g``, ``-40g``
      - No order from a bad frame unkilled, none from a good frame killed. Long frames with early
@@ -61,19 +65,182 @@ Requirement targets
      - ``formal-commit`` and every top-level test
      - Proof at full size, and the scoreboard on every run.
 
+Tests
+-----
+
+Every test below is listed in the test lists that ``make test``, ``make formal`` and ``make gls``
+read, and each runs with a fixed seed.
+
+Unit tests
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``test-lanelock``
+     - ``af_lane_lock`` against a model of the lock rules, with random headers, valid patterns and
+       resets.
+   * - ``test-amlock-directed``
+     - One ``af_am_lock`` with directed marker streams (see 40GBASE-R below).
+   * - ``test-decode-directed``
+     - ``af_rx_decode`` against its model: every slot combination from every frame state, two
+       boundaries in back-to-back beats, invalid blocks in both slots, link loss and disable with
+       a frame open or a start pending, the 40GBASE-R seed block, and clean frames of every short
+       length in every slot pattern.
+   * - ``test-decode-random-1`` to ``-3``
+     - Clean 40GBASE-R frames with gaps, each rebuilt from the beats, then noise in both slots with
+       link loss and disable, then short frames and heavy noise switching between one and two
+       blocks per beat.
+   * - ``test-deskew-directed``, ``test-deskew-random-1`` to ``-3``
+     - Four ``af_am_lock`` and ``af_deskew`` against a lane model and a scoreboard of read-out
+       order, cycle, slot and stamp (see 40GBASE-R below).
+   * - ``test-parser-directed``, ``-directed-walk2``
+     - ``af_frame_parser`` and ``af_feed_framer`` against their model with directed frames, in
+       8-byte beats with the one-step and the two-step walk.
+   * - ``test-parser-random-1`` to ``-3``, ``-random-walk2``, ``-random-40g``
+     - Random frames and feed payloads, in 8-byte beats (``-random-1`` with a ``MAX_FRAME`` of
+       400, ``-random-2`` with 40% gaps, ``-random-walk2`` with the two-step walk) and in 16-byte
+       beats (``-random-40g``).
+   * - ``test-parser-stream-10g``, ``-stream-40g``, ``-stream-40g-short``
+     - Frames sent as one block stream marked as the decoder marks it, with early ends and
+       invalid blocks, in 8-byte beats (``-stream-10g``) and in 16-byte beats, where one beat can
+       end a frame and open the next.
+   * - ``test-parser-boundary-40g``
+     - 16-byte beats with two frame boundaries.
+   * - ``test-rxcheck-directed``, ``-random-1`` to ``-3``
+     - ``af_fcs_check``, ``af_verdict`` and ``af_rx_copy`` on one generated stream against their
+       model, with the pass bound after the decoder, 16-byte and 8-byte beats, short frames closed
+       by the next start, a slow host and frames past ``MAX_FRAME``.
+   * - ``test-table-directed``, ``-random-1`` to ``-3``
+     - ``af_trigger_table`` against its model: directed fire, arm and command cases, a reset in
+       traffic, and random lookups and commands on a few contended sets.
+   * - ``test-txout-directed``, ``-random-1``, ``-random-2``
+     - ``af_tx_commit`` and ``af_tx_lanes`` between a framer and verdict model and a descrambling
+       checker: every length from 60 to 78 with every frame kind and verdict in one lane and in
+       40GBASE-R, then random frames at 10G and 25G and in 40GBASE-R with marker rounds and BIP.
+   * - ``test-txframer-late``
+     - ``af_tx_framer`` with deferred 40GBASE-R orders that start from the kept lines (see
+       40GBASE-R below).
+
+Model tests
+~~~~~~~~~~~
+
+``test-model-selftest`` checks the reference model against orders and frames computed outside it.
+``test-top-selftest-40g`` loops the 40GBASE-R lane models through a stand-in for the block and
+checks them against the model's marker lock, deskew and decode, with one BIP error that both sides
+must find. ``test-top-selftest`` checks the lane model, the scrambler and slips, the TX decoder and
+the capture check against a loopback.
+
+Top-level tests
+~~~~~~~~~~~~~~~
+
+Each top-level test runs in the modes named by its suffix. Every run checks the scoreboard, the
+counters and the checks on every run below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - What it covers
+   * - ``test-top-smoke-10g``, ``-25g``, ``-40g``
+     - Reset with a register transfer held through it, configuration, one trigger and one good
+       order. In 40GBASE-R with the lanes swapped and skewed.
+   * - ``test-top-smoke-amreset-40g``
+     - The 40GBASE-R smoke test with the marker interval, BIP position and marker bytes at their
+       reset values.
+   * - ``test-top-kill-smoke-40g``
+     - A good order and a killed one.
+   * - ``test-top-regs-10g``, ``-25g``, ``-40g``, ``test-top-regs-wide-10g``
+     - Strobes, read-only and unmapped addresses, saturating lengths (written with bits above
+       their fields in ``test-top-regs-wide-10g``), mode held while enabled, refused
+       configuration and its flags, a template kept busy by a waiting order, the counter clear,
+       and in 40GBASE-R the marker registers.
+   * - ``test-top-kill-10g``, ``-25g``, ``-40g``
+     - Orders killed or cancelled for a bad FCS, poison, lock loss, length, giant and a cleared
+       enable, no order on a bad IP header or a runt, deferred starts, a full queue, two orders
+       from one frame and an order behind a host frame.
+   * - ``test-top-latency-10g``, ``-25g``, ``-40g``, ``test-top-latency-fast-40g``
+     - See the requirement targets above.
+   * - ``test-top-prefcs-10g``
+     - See the requirement targets above.
+   * - ``test-top-b2b-10g``, ``-25g``, ``-40g``
+     - See the requirement targets above.
+   * - ``test-top-noise-10g``, ``-25g``, ``-40g``
+     - See the requirement targets above.
+   * - ``test-top-noise-stress-10g``, ``-25g``, ``-40g``
+     - The short noise frames alone at 1e-3 per block.
+   * - ``test-top-noise-margin0-10g``, ``-25g``, ``-40g``
+     - The stress test with a margin of zero. Good orders may be killed, bad ones may not escape.
+   * - ``test-top-corner-10g``, ``-25g``, ``-40g``
+     - Trigger fields at every alignment, every terminate around R = F - M, a message cut by the
+       IP length, sequence wrap, gap and duplicate, a corrupted terminate, ordered sets, a tagged
+       68-byte frame and ``WRITE_KEEP`` racing a fire, and in 40GBASE-R the cases below.
+   * - ``test-top-boundary-40g``
+     - Beats with two frame boundaries, with the lanes in step (see 40GBASE-R below).
+   * - ``test-top-los-10g``, ``-25g``, ``-40g``
+     - Loss of signal while an order waits, a host frame sent meanwhile, and relock.
+   * - ``test-top-host-10g``, ``-25g``, ``-40g``
+     - Host frames with gaps, aborts, a broken ``tkeep``, frames at and over the cap and the
+       enable bit, among orders, and the RX copy under random and full backpressure.
+   * - ``test-top-reset-10g``, ``-25g``, ``-40g``
+     - Reset in mid-traffic twice, a host frame cut by reset, and traffic afterwards.
+   * - ``test-top-hitless-10g``, ``-25g``, ``-40g``
+     - Table commands on entries of the same sets and ``TD_SEQ`` writes while triggers fire.
+   * - ``test-top-random-10g``, ``-25g``, ``-40g``
+     - Random feed and other frames (tags, IP options, fragments, other protocols, feed header and
+       message faults, frame faults, giants, short gaps), host frames and copy backpressure.
+   * - ``test-top-modes-40g``
+     - 10GBASE-R to 40GBASE-R and back with the datapath disabled, with orders after each change.
+
+Formal and netlist targets
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - What it proves or runs
+   * - ``formal-commit``
+     - A terminate block or an FCS byte of an order leaves unchanged only if its entry had passed
+       when its commit block was taken.
+   * - ``formal-sent``
+     - A block of a passed order, or of a host frame, leaves as built.
+   * - ``formal-origin``
+     - Every order block names an entry that was fired, has started and is still held, and fires
+       and starts take the right entries.
+   * - ``formal-queue``
+     - The queue count, the fire order of starts and cancels, and no start of a failed entry.
+   * - ``formal-cover``
+     - The assumptions still reach good and killed terminates in both slots, a cancel, a full
+       queue and a fast start.
+   * - ``formal-sim``, ``formal-sim-enable``
+     - The kill harness driven by a random model of the neighbours, without and with ``ENABLE``
+       dips.
+   * - ``formal-deskew``
+     - The deskew properties by induction at FIFO depths 2 and 3, with covers.
+   * - ``formal-deskew-sim``
+     - The deskew harness in simulation at both proof sizes and at the real size.
+   * - ``gls-smoke-10g``, ``-25g``, ``-40g``, ``gls-kill-smoke-40g``
+     - The smoke tests of each mode and the 40GBASE-R kill smoke test on the routed netlist (see
+       Netlist checks).
+
 Corner cases
 ------------
 
 The corner cases of the requirements and of the design review are listed with their tests in the
-design review document. The top-level tests and what each covers are listed in the testbench's
-own README under ``dv/tb``.
+design review document.
 
 40GBASE-R
 ---------
 
 The 40GBASE-R cases run at the top level against lane models that skew, swap and disturb the four
-lanes, and a TX receiver that checks markers and BIP. Markers come every 256 blocks in most tests
-and at the reset interval in ``test-top-smoke-amreset-40g``.
+lanes, and a TX receiver that checks markers and BIP. Markers come every 256 blocks in most tests,
+every 128 in the latency tests and at the reset interval in ``test-top-smoke-amreset-40g``.
 
 .. list-table::
    :header-rows: 1
@@ -97,7 +264,8 @@ and at the reset interval in ``test-top-smoke-amreset-40g``.
        (deferred orders)
    * - Two events of one kind in one beat (two lanes timing out together, two invalid blocks in
        one read-out pair), each counted
-     - ``test-top-corner-40g``
+     - ``test-top-corner-40g``, and for the invalid blocks ``test-top-noise-40g`` and
+       ``-noise-stress-40g`` (see the cover points)
    * - Every frame boundary pair in one beat
      - ``test-top-boundary-40g``, ``test-top-corner-40g``, ``test-top-b2b-40g``
    * - Mode changes 10GBASE-R to 40GBASE-R and back
@@ -142,7 +310,7 @@ Netlist checks
 The netlists of synthesis and layout are proved equal to the RTL (``make eqcheck-synth``,
 ``make eqcheck``), with the RAM macros compared at their pins. The routed netlist runs the smoke
 tests of each mode and the 40GBASE-R kill smoke test from X under the unchanged testbench and
-reference model (``make gls``), which shows that reset brings every state the design reads to a
+reference model (``make gls``), which checks that reset brings the state these tests read to a
 known value. These checks belong to a release and are not part of CI.
 
 Cover points
@@ -158,8 +326,9 @@ excluded point fails too.
 
 Most points look at the beat at the decoder output, at the top's counter events or at the ports.
 The others read a unit's own signals: the descrambled block types at the decoder input, the
-header state of the parser, the feed framer's walk and lookup, the way match of the table, the two slots at the commit point and the
-round the TX output stage builds. The table gives the tests that reach each point.
+header state of the parser, the walk and the lookup that the feed framer takes and gives, the
+way match of the table, the two slots at the commit point and the round the TX output stage
+builds. The table gives the tests that reach each point.
 
 .. list-table::
    :header-rows: 1
@@ -278,7 +447,6 @@ round the TX output stage builds. The table gives the tests that reach each poin
        different stamps.
      - ``test-top-latency-fast-40g``, ``-noise-40g``
 
-``beat_close_sof_8`` is reached only by chance, twice in the noise tests. The sweep of
-``test-top-corner-40g`` that closes a frame with a start at every position does not reach it,
-because no closing start is read out in slot 0 with the next block beside it. A directed case for
-this point and for the two excluded ones is still needed.
+``test-top-boundary-40g`` is the directed case for ``beat_close_sof_8``, ``beat_close_sof_12``
+and ``beat_sof_eof``, and checks in the model's read-out that both boundaries share one beat. No
+point is excluded at present.
