@@ -68,8 +68,8 @@ Requirement targets
 Tests
 -----
 
-Every test below is listed in the test lists that ``make test``, ``make formal`` and ``make gls``
-read, and each runs with a fixed seed.
+Every test below is a make target with a fixed seed, run by ``make test``, ``make formal`` or
+``make gls``.
 
 Unit tests
 ~~~~~~~~~~
@@ -125,8 +125,8 @@ Unit tests
      - ``af_tx_framer`` with deferred 40GBASE-R orders that start from the kept lines (see
        40GBASE-R below).
 
-Model tests
-~~~~~~~~~~~
+Model and testbench self-tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``test-model-selftest`` checks the reference model against orders and frames computed outside it.
 ``test-top-selftest-40g`` loops the 40GBASE-R lane models through a stand-in for the block and
@@ -216,8 +216,8 @@ Formal and netlist targets
    * - ``formal-queue``
      - The queue count, the fire order of starts and cancels, and no start of a failed entry.
    * - ``formal-cover``
-     - The assumptions still reach good and killed terminates in both slots, a cancel, a full
-       queue and a fast start.
+     - The assumptions still reach a good terminate in either slot, a killed one in slot 1, a
+       reallocation that fails a held entry, a cancel, a full queue and a fast start.
    * - ``formal-sim``, ``formal-sim-enable``
      - The kill harness driven by a random model of the neighbours, without and with ``ENABLE``
        dips.
