@@ -564,7 +564,8 @@ lookup counts in ``LOOKUPS``. The hit fires an order when all of these hold:
 * the trigger frame is not known bad (otherwise ``TRIG_BAD`` counts and the arm stays set);
 * the order queue has room (otherwise ``QUEUE_FULL`` counts and the arm stays set).
 
-A fire clears the arm in the same cycle as the test. An arm consumed by an order that is later
+A trigger whose frame is known bad while the queue is full counts only in ``TRIG_BAD``. A fire
+clears the arm in the same cycle as the test. An arm consumed by an order that is later
 killed or cancelled stays clear until the host arms it again. The order's quantity is the entry
 quantity.
 
