@@ -338,8 +338,8 @@ block is a constant, and the fire register drives it straight into the output st
 RAM read starts from the compare stage, because the template index is in the table entry, so the
 first data beat is ready one cycle after the fire. The requirement is 16 cycles in every mode.
 ``test-top-latency-10g`` measures 7 to 9 cycles, ``test-top-latency-25g`` 7 and
-``test-top-latency-fast-40g`` 8 to 13, and ``make latency-sweep-40g`` reaches 14 over its eight
-seeds.
+``test-top-latency-fast-40g`` 8 to 13, and ``make latency-sweep-40g`` reaches 14 for these orders
+over its eight seeds.
 
 The decode stage handles two blocks in one cycle without putting slot 1 behind slot 0. Slot 1 is
 descrambled and classified both with the history that slot 0's block leaves and with the held
@@ -362,7 +362,9 @@ the way the start block is at ``tx_block`` by cycle 13.
 An order whose trigger frame has already passed when it fires starts at once, because the start
 rule allows it. With the 40G margin this is the usual case for short templates, because the
 frame's pass often comes before the fire. An order still deferred at its fire starts in the cycle
-of its frame's pass from the lines the framer read for it at the fire.
+of its frame's pass from the lines the framer read for it at the fire. For the 60-byte orders of
+``test-top-latency-40g``, which the margin holds at their fire unless the frame has passed, the
+test measures 8 to 13 cycles and ``make latency-sweep-40g`` 8 to 16.
 
 Frames and verdicts
 -------------------
