@@ -151,7 +151,7 @@ module af_deskew_formal_tb;
       run_cycles = 200000;
     end
     lane_in = '0;
-    order = '{0, 1, 2, 3};
+    order   = '{0, 1, 2, 3};
     order.shuffle();
     for (int lane = 0; lane < LANES; lane++) route[lane] = 2'(order[lane]);
     rst_n = 1'b0;
