@@ -1,4 +1,4 @@
-# Alford-T2T build: lint, elab and test run in CI
+# Alford-T2T build
 
 include tools/tools.mk
 
@@ -7,9 +7,11 @@ TOP := af_t2t_top
 TOP_F := rtl/af_t2t_top.f
 VERILATOR ?= verilator
 SLANG ?= slang
+VERIBLE_FORMAT ?= verible-verilog-format
+FORMAT_FILES = $(sort $(wildcard rtl/*.sv rtl/macros/*.sv dv/*/*.sv dv/*/*.svh dv/unit/*/*.sv))
 JOBS ?= $(shell nproc)
 
-.PHONY: all ci tools-check lint lint-verilator lint-slang elab test mutants
+.PHONY: all ci tools-check lint lint-verilator lint-slang format-check elab test mutants
 
 all: lint elab test
 
@@ -30,6 +32,15 @@ lint-verilator:
 lint-slang:
 	$(SLANG) --top $(TOP) -f $(TOP_F) -Weverything -Werror -Wno-unused-but-set-variable -q
 
+# Verible's default style, listing every file it would change
+format-check:
+	@command -v $(VERIBLE_FORMAT) >/dev/null || { echo "missing tool: $(VERIBLE_FORMAT)"; exit 1; }
+	@test -n "$(FORMAT_FILES)" || { echo "format-check: no sources found"; exit 1; }
+	@failed=; for file in $(FORMAT_FILES); do \
+		$(VERIBLE_FORMAT) --verify --inplace=false $$file >/dev/null 2>&1 || failed="$$failed $$file"; \
+	done; \
+	test -z "$$failed" || { printf 'not formatted: %s\n' $$failed; exit 1; }
+
 elab:
 	mkdir -p $(BUILD)/elab
 	$(call elab_run,$(TOP),$(TOP_F)) > $(BUILD)/elab/elab.log 2>&1 || (cat $(BUILD)/elab/elab.log; exit 1)
@@ -44,7 +55,9 @@ test:
 mutants:
 	LISTS=dv/mutants/tests.list JOBS=$(JOBS) BUILD=$(BUILD) bash dv/run_tests.sh
 
-# unit and top-level test fragments, each adding its own targets
+# synthesis and layout
 include syn/synth.mk
 include pnr/pnr.mk
+
+# unit and top-level test fragments, each adding its own targets
 include $(sort $(wildcard dv/*/test.mk dv/unit/*/test.mk))
