@@ -74,4 +74,4 @@ synth-summary:
 	@mkdir -p $(SYNTH_BUILD)
 	@bash syn/summary.sh $(SYNTH_BUILD) $(TOP) $(SYNTH_UNITS) > $(SYNTH_BUILD)/summary.txt
 	@cat $(SYNTH_BUILD)/summary.txt
-include syn/eqcheck.mk
+include syn/equiv.mk
