@@ -1,8 +1,5 @@
 #!/usr/bin/env bash
-# Runs every test in the given lists (LISTS, default the unit, model and top-level lists) and
-# reports one line each.
-# A list line is "<make target>" or "<make target> xfail <reason>"; an expected failure is
-# reported but does not fail the run, and a listed test that cannot run counts as failed.
+# Runs the tests of the given lists, one result line each
 set -u
 build=${BUILD:-build}
 jobs=${JOBS:-4}
@@ -17,6 +14,8 @@ if [ "${#lists[@]}" -eq 0 ]; then
   exit 1
 fi
 
+# A list line is a make target, or a target, xfail and the reason. An expected failure is reported
+# but does not fail the run, and a listed test that cannot run counts as failed.
 entries=()
 for list in "${lists[@]}"; do
   while IFS= read -r line; do

@@ -1,7 +1,5 @@
 #!/usr/bin/env bash
-# Builds the Verilator testbenches and runs test targets on them, one line of result each.
-# Usage: run.sh KIND [TARGET...], KIND plain or cov. Without targets it takes every test in
-# dv/tb/tests.list and dv/unit/*/tests.list that is not an expected failure.
+# Verilator runs of test targets: run.sh plain|cov [TARGET...]
 set -u
 kind=${1:?kind plain or cov}
 shift
@@ -14,6 +12,7 @@ logs="$runs/logs"
 mkdir -p "$logs"
 rm -f "$logs"/*.result
 
+# without targets, every listed test that is not an expected failure
 targets=("$@")
 if [ "${#targets[@]}" -eq 0 ]; then
   for list in dv/tb/tests.list $(find dv/unit -name tests.list | sort); do

@@ -1,6 +1,5 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL per file and the cover point hits, from a merged Verilator
-coverage file."""
+"""Line, branch and cover point summary of merged Verilator coverage data."""
 import fnmatch
 import os
 import re
