@@ -39,7 +39,7 @@ synth_tool_check = command -v $(SYN) >/dev/null || { echo "missing tool: $(SYN)"
 # corner, from FILELIST without the folder SYNTH_EXCLUDE and from SOURCES, with the inner stages
 # for the equivalence check in the folder STAGES if given; SYNTH_LIBS (standard cells first,
 # macros last), SYNTH_LEFS, SYNTH_RC, SYNTH_SDC, SYNTH_DONT_USE and SYNTH_THREADS give the rest
-synth_run = TMPDIR=/tmp $(SYN) tools/synth.tcl -top $(1) -out $(4) -sdc $(SYNTH_SDC) \
+synth_run = $(SYN) tools/synth.tcl -top $(1) -out $(4) -sdc $(SYNTH_SDC) \
 	$(if $(2),-filelist $(2) -exclude $(SYNTH_EXCLUDE)) $(foreach file,$(3),-source $(file)) \
 	$(foreach file,$(SYNTH_LIBS),-lib $(file)) $(foreach file,$(SYNTH_LEFS),-lef $(file)) \
 	$(foreach pattern,$(SYNTH_DONT_USE),-dont_use '$(pattern)') $(if $(SYNTH_RC),-rc $(SYNTH_RC)) \
