@@ -67,7 +67,7 @@ struct counter {
 /* receive side */
 struct lane {
   int locked, ignore, good, invalid;
-  int slips_reported, slips_expected, slip_waiting, slip_spare, seen;
+  int slips_reported, slips_expected, slip_waiting, slip_spare, seen, held;
   unsigned long long hist, gap, last_cycle;
 };
 
@@ -252,6 +252,12 @@ static struct {
   unsigned long long last_trigger;
   int last_kind;
 } m;
+
+/* comparisons for the testbench's summary, kept through afm_reset */
+static unsigned long long checks[AFM_CHECK_KINDS];
+
+/* set by afm_slip_reports, kept through afm_reset */
+static int slip_reports;
 
 static void report(const char *fmt, ...)
 {
@@ -438,6 +444,7 @@ static void check_order_verdict(struct order *order)
   struct frame_rec *rec = &m.recs[order->rec];
   if (order->must_good_checked || rec->verdict == VERDICT_PENDING)
     return;
+  checks[AFM_CHECK_VERDICTS]++;
   if (order->status == ORDER_SEEN_GOOD && rec->verdict != VERDICT_PASS)
     report("order on failed trigger frame left with a good FCS (trigger cycle %llu)",
            order->trigger_cycle);
@@ -999,7 +1006,6 @@ static struct {
   unsigned block_since[LANES], marker_since[LANES];
   unsigned long long lane_blocks[LANES], rise_blocks[10];
   unsigned last;
-  unsigned long long checks[AFM_CHECK_KINDS];
 } sh;
 
 static unsigned long long descramble(struct lane *ln, unsigned long long payload)
@@ -1029,7 +1035,9 @@ static void lose_lock(unsigned lane, int timeout)
     ln->slip_spare = 1;
   } else {
     ln->slips_expected++;
-    ln->slip_waiting = ln->slips_reported;
+    ln->slip_waiting = ln->slips_reported || slip_reports;
+    if (ln->slip_waiting)
+      ln->ignore = 0;
   }
   if (mode() == AF_MODE_40G) {
     count(AF_CNT_LOCK_LOSS(lane));
@@ -1488,7 +1496,7 @@ static int status_check(unsigned data)
   unsigned modes = 1u << held_mode, bit, k, i;
   int errors = 0;
 
-  sh.checks[AFM_CHECK_STATUS_READS]++;
+  checks[AFM_CHECK_STATUS_READS]++;
 
   /* rules of one instant */
   if (queue > QUEUE_DEPTH) {
@@ -1547,7 +1555,7 @@ static int status_check(unsigned data)
       report("STATUS 0x%08x: bit %u is clear, and the model has held it set for %u cycles", data, bit, STATUS_WINDOW);
       errors++;
     } else if ((got && !(zeros & mask)) || (!got && !(ones & mask))) {
-      sh.checks[AFM_CHECK_STATUS_EXACT]++;
+      checks[AFM_CHECK_STATUS_EXACT]++;
     }
   }
   if (queue > queue_most) {
@@ -1559,7 +1567,16 @@ static int status_check(unsigned data)
 
 unsigned afm_check_count(unsigned kind)
 {
-  return kind < AFM_CHECK_KINDS ? (unsigned)sh.checks[kind] : 0;
+  return kind < AFM_CHECK_KINDS ? (unsigned)checks[kind] : 0;
+}
+
+const char *afm_check_name(unsigned kind)
+{
+  static const char *const names[AFM_CHECK_KINDS] = {
+    "write_resp", "status_reads", "status_fields", "reg_reads", "unmapped_reads", "latency_regs", "seq_regs",
+    "orders_good", "orders_killed", "host_frames", "verdicts", "cancels", "counters_exact", "counters_range",
+    "counters_free", "copies", "copy_flags_passed", "copy_flags_failed", "copies_dropped", "slips", "final"};
+  return kind < AFM_CHECK_KINDS ? names[kind] : "";
 }
 
 void afm_rx_block(unsigned lane, unsigned long long payload, unsigned sync, unsigned long long cycle)
@@ -1594,14 +1611,16 @@ void afm_rx_block(unsigned lane, unsigned long long payload, unsigned sync, unsi
     ln->ignore--;
     return;
   }
-  if (ln->slip_waiting)
+  if (ln->slip_waiting) {
+    ln->held = 1;
     return;
+  }
   if (!ln->locked) {
     if (!valid) {
       ln->good = 0;
-      ln->ignore = 4;
       ln->slips_expected++;
-      ln->slip_waiting = ln->slips_reported;
+      ln->slip_waiting = ln->slips_reported || slip_reports;
+      ln->ignore = ln->slip_waiting ? 0 : 4;
       return;
     }
     if (++ln->good == 64) {
@@ -1669,11 +1688,21 @@ void afm_rx_slip(unsigned lane)
     report("rx_slip on lane %u that the lock rule does not call for", lane);
     return;
   }
+  checks[AFM_CHECK_SLIPS]++;
+
+  /* A block held for the pulse in the pulse's own cycle is taken as the first of the four
+     ignored ones. The interface leaves open whether it counts, and the block counts it. */
+  ln->ignore = ln->held && ln->last_cycle == m.cycle ? 3 : 4;
+  ln->held = 0;
   ln->slips_reported = 1;
   ln->slip_waiting = 0;
-  ln->ignore = 4;
   ln->good = 0;
   ln->invalid = 0;
+}
+
+void afm_slip_reports(unsigned on)
+{
+  slip_reports = on != 0;
 }
 
 void afm_rx_gap(unsigned lane, unsigned cycles)
@@ -2112,6 +2141,7 @@ static void accept_order(unsigned index, unsigned how, unsigned long long start_
     m.lat_count++;
   m.last_kind = how ? 2 : 1;
   m.last_trigger = order->trigger_cycle;
+  checks[how ? AFM_CHECK_ORDERS_KILLED : AFM_CHECK_ORDERS_GOOD]++;
   note(1, "order %u sent %s, start cycle %llu", index, how ? "killed" : "good", start_cycle);
   if (!how && m.recs[order->rec].verdict == VERDICT_PENDING)
     report("order %u left with a good FCS before its trigger frame ended", index);
@@ -2174,6 +2204,7 @@ int afm_tx_end(unsigned how, unsigned long long start_cycle)
       host->bytes = NULL;
       m.host_head++;
       m.hosts_seen++;
+      checks[AFM_CHECK_HOST_FRAMES]++;
       count(AF_CNT_HOST_TX);
       m.last_kind = 3;
 
@@ -2352,10 +2383,13 @@ int afm_copy_end(unsigned failed)
   for (i = m.copy_head; i < found; i++) {
     free(m.copies[i].bytes);
     m.copies_dropped++;
+    checks[AFM_CHECK_COPIES_DROPPED]++;
     count_bool(AF_CNT_COPY_DROP, i >= m.copy_clear_mark, 1);
   }
   copy = &m.copies[found];
   expect_failed = m.recs[copy->rec].verdict != VERDICT_PASS || !m.first_copy_done;
+  checks[AFM_CHECK_COPIES]++;
+  checks[expect_failed ? AFM_CHECK_COPIES_FAILED : AFM_CHECK_COPIES_PASSED]++;
   if ((failed != 0) != expect_failed) {
     report("RX copy of %u bytes flagged %s, expected %s", m.copy_len, failed ? "failed" : "passed",
            expect_failed ? "failed" : "passed");
@@ -2732,15 +2766,19 @@ static int mapped(unsigned addr)
 int afm_reg_write_check(unsigned addr, unsigned resp)
 {
   unsigned want = mapped(addr & 0xFFFCu) ? 0 : 2;
-  sh.checks[AFM_CHECK_WRITE_RESP]++;
+  checks[AFM_CHECK_WRITE_RESP]++;
   if (resp == want)
     return 0;
   report("write to 0x%04x answered response %u, expected %s", addr, resp, want ? "SLVERR" : "OKAY");
   return 1;
 }
 
+/* the kind that expect() and expect_either() count, set by afm_reg_read_check */
+static unsigned read_kind = AFM_CHECK_REG_READS;
+
 static int expect(unsigned addr, unsigned got, unsigned want)
 {
+  checks[read_kind]++;
   if (got == want)
     return 0;
   report("read 0x%04x returned 0x%08x, expected 0x%08x", addr, got, want);
@@ -2749,6 +2787,7 @@ static int expect(unsigned addr, unsigned got, unsigned want)
 
 static int expect_either(unsigned addr, unsigned got, unsigned want, unsigned other)
 {
+  checks[read_kind]++;
   if (got == want || got == other)
     return 0;
   report("read 0x%04x returned 0x%08x, expected 0x%08x or 0x%08x", addr, got, want, other);
@@ -2758,8 +2797,10 @@ static int expect_either(unsigned addr, unsigned got, unsigned want, unsigned ot
 int afm_reg_read_check(unsigned addr, unsigned data, unsigned resp)
 {
   addr &= 0xFFFCu;
+  read_kind = AFM_CHECK_REG_READS;
 
   if (!mapped(addr)) {
+    checks[AFM_CHECK_UNMAPPED_READS]++;
     if (resp != 2 || data != 0) {
       report("read of unmapped 0x%04x returned 0x%08x with response %u, expected zero and SLVERR", addr, data, resp);
       return 1;
@@ -2800,6 +2841,7 @@ int afm_reg_read_check(unsigned addr, unsigned data, unsigned resp)
   case AF_HOST_TX_CAP: return expect(addr, data, m.host_tx_cap);
   case AF_IP_ID: {
     unsigned in_flight = unresolved_orders(-1);
+    checks[AFM_CHECK_SEQ_REGS]++;
     if (((data - m.ip_id) & 0xFFFFu) <= in_flight && data <= 0xFFFFu)
       return 0;
     report("IP_ID is 0x%04x, expected 0x%04x (up to %u more)", data, m.ip_id, in_flight);
@@ -2807,6 +2849,7 @@ int afm_reg_read_check(unsigned addr, unsigned data, unsigned resp)
   }
   case AF_LAT_COUNT: {
     unsigned in_flight = unresolved_orders(-1);
+    checks[AFM_CHECK_LATENCY_REGS]++;
     if (data - (unsigned)m.lat_count <= in_flight)
       return 0;
     report("LAT_COUNT is %u, expected %llu (up to %u more)", data, m.lat_count, in_flight);
@@ -2817,6 +2860,7 @@ int afm_reg_read_check(unsigned addr, unsigned data, unsigned resp)
   case AF_LAT_MAX:
     if (unresolved_orders(-1))
       return 0;
+    read_kind = AFM_CHECK_LATENCY_REGS;
     return expect(addr, data, (unsigned)(addr == AF_LAT_LAST ? m.lat_last : addr == AF_LAT_MIN ? m.lat_min : m.lat_max));
   case AF_AM_INTERVAL: return expect(addr, data, m.am_interval);
   case AF_AM_BIP_POS: return expect(addr, data, m.am_bip_pos);
@@ -2850,6 +2894,7 @@ int afm_reg_read_check(unsigned addr, unsigned data, unsigned resp)
     struct descriptor *d = &m.desc[t];
     if (reg == 0x10) {
       unsigned value = seq_at(t, 0, 1), in_flight = unresolved_orders((int)t);
+      checks[AFM_CHECK_SEQ_REGS]++;
       if (data - value <= in_flight)
         return 0;
       report("TD_SEQ[%u] read 0x%08x, expected 0x%08x (up to %u more)", t, data, value, in_flight);
@@ -2974,8 +3019,13 @@ int afm_counter_check(unsigned index, unsigned value)
     return 1;
   }
   counter_range(index, &lo, &hi, &free_value);
-  if (free_value)
+  if (free_value) {
+    checks[AFM_CHECK_COUNTERS_FREE]++;
     return 0;
+  }
+  checks[lo == hi ? AFM_CHECK_COUNTERS_EXACT : AFM_CHECK_COUNTERS_RANGE]++;
+  if (index == AF_CNT_CANCEL)
+    checks[AFM_CHECK_CANCELS] += lo;
   if ((unsigned long long)(unsigned)(value - (unsigned)lo) <= hi - lo)
     return 0;
   if (lo == hi)
@@ -3082,6 +3132,7 @@ int afm_final(void)
 {
   unsigned i, missing_orders = 0, missing_hosts = 0, missing_copies = 0;
 
+  checks[AFM_CHECK_FINAL]++;
   for (i = m.order_head; i < m.order_count; i++) {
     struct order *order = &m.orders[i];
     if (order->status != ORDER_WAITING)

@@ -32,6 +32,11 @@ void afm_rx_gap(unsigned lane, unsigned cycles);
    failing header, and flags a slip that the lock rule does not call for. */
 void afm_rx_slip(unsigned lane);
 
+/* Optional. Nonzero when every rx_slip pulse from now on will be reported, through and after any
+   afm_reset. The model then times even the first slip of a lock search from its pulse, which the
+   block may give some cycles after the failing header. */
+void afm_slip_reports(unsigned on);
+
 /* host TX stream */
 void afm_host_tx_byte(unsigned b);
 int afm_host_tx_end(unsigned abort_flag);
@@ -64,10 +69,35 @@ unsigned afm_status(void);
 enum { AFM_BEAT_CLOSE_SOF_8, AFM_BEAT_CLOSE_SOF_12, AFM_BEAT_SOF_EOF, AFM_BEAT_KINDS };
 unsigned afm_beat_count(unsigned kind);
 
-/* Checks made so far, for the testbench's summary: write responses, STATUS reads, and STATUS
-   lock fields compared with a value the model held through the read's window */
-enum { AFM_CHECK_WRITE_RESP, AFM_CHECK_STATUS_READS, AFM_CHECK_STATUS_EXACT, AFM_CHECK_KINDS };
+/* Comparisons made so far, for the testbench's summary. They accumulate across afm_reset. */
+enum {
+  AFM_CHECK_WRITE_RESP,      /* write responses */
+  AFM_CHECK_STATUS_READS,    /* STATUS reads against the rules of one instant */
+  AFM_CHECK_STATUS_EXACT,    /* STATUS lock fields against a value the model held through the window */
+  AFM_CHECK_REG_READS,       /* other mapped reads against one value or either of two */
+  AFM_CHECK_UNMAPPED_READS,  /* reads of unmapped addresses, zero with SLVERR */
+  AFM_CHECK_LATENCY_REGS,    /* LAT_LAST, LAT_MIN and LAT_MAX exactly, LAT_COUNT within the orders in flight */
+  AFM_CHECK_SEQ_REGS,        /* IP_ID and TD_SEQ within the orders in flight */
+  AFM_CHECK_ORDERS_GOOD,     /* TX frames matched to a good order */
+  AFM_CHECK_ORDERS_KILLED,   /* TX frames matched to a killed order */
+  AFM_CHECK_HOST_FRAMES,     /* TX frames matched to a host frame */
+  AFM_CHECK_VERDICTS,        /* sent orders against the verdict of their trigger frame */
+  AFM_CHECK_CANCELS,         /* orders surely cancelled, at the check of CANCEL */
+  AFM_CHECK_COUNTERS_EXACT,  /* counters against one value */
+  AFM_CHECK_COUNTERS_RANGE,  /* counters against a range of timing-dependent outcomes */
+  AFM_CHECK_COUNTERS_FREE,   /* counters the model cannot predict, not compared */
+  AFM_CHECK_COPIES,          /* RX copy frames matched */
+  AFM_CHECK_COPIES_PASSED,   /* RX copy flags compared, expected passed */
+  AFM_CHECK_COPIES_FAILED,   /* RX copy flags compared, expected failed */
+  AFM_CHECK_COPIES_DROPPED,  /* copies dropped under backpressure */
+  AFM_CHECK_SLIPS,           /* rx_slip pulses against the lock rule */
+  AFM_CHECK_FINAL,           /* afm_final calls, each checking for orders, host frames and copies never sent */
+  AFM_CHECK_KINDS
+};
 unsigned afm_check_count(unsigned kind);
+
+/* short name of a kind above, for the summary line */
+const char *afm_check_name(unsigned kind);
 
 /* counters and results */
 unsigned afm_counter(unsigned index);
