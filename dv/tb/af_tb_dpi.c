@@ -114,6 +114,8 @@ unsigned tb_reg_const(unsigned which)
   case 11: return AF_MARGIN_40G_RESET;
   case 12: return AF_AM_INTERVAL_RESET;
   case 13: return AF_CNT_CANCEL;
+  case 14: return AF_CNT_TRIG_BAD;
+  case 15: return AF_CNT_QUEUE_FULL;
   default: return 0xFFFFFFFFu;
   }
 }

@@ -41,6 +41,9 @@ package af_tb_pkg;
   import "DPI-C" function int unsigned afm_beat_count(input int unsigned kind);
   import "DPI-C" function int afm_reg_write_check(input int unsigned addr, input int unsigned resp);
   import "DPI-C" function int unsigned afm_check_count(input int unsigned kind);
+  import "DPI-C" function string afm_check_name(input int unsigned kind);
+  import "DPI-C" function void afm_rx_slip(input int unsigned lane);
+  import "DPI-C" function void afm_slip_reports(input int unsigned on);
 `endif
 
   // register selectors, in the order of the list in af_tb_dpi.c
@@ -190,6 +193,28 @@ package af_tb_pkg;
   function automatic void fail(string message);
     error_count++;
     $error("cycle %0d: %s", now_cycle, message);
+  endfunction
+
+  // The testbench's own comparisons, counted where they are made, with their names in the
+  // summary line
+  typedef enum int {
+    CMP_ORDERS_TRACED, CMP_ORDER_FIELDS, CMP_ORDER_SEQUENCE, CMP_IP_ID, CMP_VERDICT_GOOD,
+    CMP_VERDICT_KILLED, CMP_HOST_OVERTAKE, CMP_FCS_ZLIB, CMP_TRIGGER_CYCLES, CMP_ORDER_COUNTERS,
+    CMP_LATENCY_TARGET, CMP_LATENCY_PORTS, CMP_REG_EXPECT, CMP_WRITE_RESP_EXPECT, CMP_TX_BLOCKS,
+    CMP_TX_MARKERS, CMP_TX_UNUSED_LANES, CMP_TX_HANDSHAKE, CMP_COPY_BEATS, CMP_RESET_CYCLES,
+    CMP_PCAP_FRAMES, CMP_FIRE_OUTCOMES, CMP_KINDS
+  } comparison_e;
+
+  localparam string COMPARISON_NAMES[CMP_KINDS] = '{
+    "orders_traced", "order_fields", "order_sequence", "ip_id", "verdict_good", "verdict_killed",
+    "host_overtake", "fcs_zlib", "trigger_cycles", "order_counters", "latency_target",
+    "latency_ports", "reg_expect", "write_resp_expect", "tx_blocks", "tx_markers",
+    "tx_unused_lanes", "tx_handshake", "copy_beats", "reset_cycles", "pcap_frames",
+    "fire_outcomes"};
+  int unsigned compared[CMP_KINDS];
+
+  function automatic void compared_one(comparison_e kind, int unsigned count = 1);
+    compared[kind] += count;
   endfunction
 
   // control block types
@@ -665,6 +690,7 @@ package af_tb_pkg;
 
     if (!entry_template.exists(instr)) return;
     template_index = entry_template[instr];
+    compared_one(CMP_ORDER_FIELDS);
     if (how == 0 && frame.size() != template_length[template_index] + 4) begin
       fail($sformatf("order of template %0d is %0d bytes, expected %0d", template_index, frame.size(),
                      template_length[template_index] + 4));
@@ -675,6 +701,7 @@ package af_tb_pkg;
     end
     // a negative expectation is unknown, and the next order sets it again
     if (template_length[template_index] >= ORDER_SEQ_OFF + 4) begin
+      if (template_seq[template_index] >= 0) compared_one(CMP_ORDER_SEQUENCE);
       if (template_seq[template_index] >= 0 && get_le(frame, ORDER_SEQ_OFF, 4) != template_seq[template_index]) begin
         fail($sformatf("order for trigger %0d carries sequence %h, expected %h", id, get_le(frame, ORDER_SEQ_OFF, 4),
                        template_seq[template_index]));
@@ -695,6 +722,7 @@ package af_tb_pkg;
     if (frame.size() >= 18 && frame[12] == 8'h88 && frame[13] == 8'hB5) begin
       host_frames_seen++;
       host_starts.push_back(start_cycle);
+      compared_one(CMP_FCS_ZLIB);
       if (how != 0) fail("host frame ended with an error block");
       else if (!fcs_good(frame)) fail("host frame with a bad FCS");
       return;
@@ -711,6 +739,7 @@ package af_tb_pkg;
 
     // every order that starts takes the next IP identification
     ip_id = {frame[ORDER_IP_OFF+4], frame[ORDER_IP_OFF+5]};
+    compared_one(CMP_IP_ID);
     if (ip_id != (next_ip_id & 16'hFFFF)) begin
       fail($sformatf("order with price %0d carries IP identification %0d, expected %0d", price, ip_id,
                      next_ip_id & 16'hFFFF));
@@ -728,6 +757,7 @@ package af_tb_pkg;
       end
       return;
     end
+    compared_one(CMP_ORDERS_TRACED);
     triggers[id].orders++;
     triggers[id].start_cycle = start_cycle;
     if (!triggers[id].may_fire) fail($sformatf("order from trigger %0d, which is not in a feed message", id));
@@ -740,6 +770,8 @@ package af_tb_pkg;
 
     if (how == 0) begin
       orders_good++;
+      compared_one(CMP_FCS_ZLIB);
+      compared_one(CMP_VERDICT_GOOD);
       if (!fcs_good(frame)) fail($sformatf("order for trigger %0d ended with a terminate and a bad FCS", id));
       if (frame_is_bad(triggers[id].frame)) begin
         fail($sformatf("order for trigger %0d escaped unkilled from bad frame %0d", id, triggers[id].frame));
@@ -747,6 +779,7 @@ package af_tb_pkg;
     end else begin
       orders_killed++;
       triggers[id].killed = 1;
+      if (!allow_good_kill) compared_one(CMP_VERDICT_KILLED);
       if (!frame_is_bad(triggers[id].frame) && !allow_good_kill) begin
         fail($sformatf("order for trigger %0d killed though frame %0d was good (trigger cycle %0d, start cycle %0d, frame ended in cycle %0d, template %0d)",
                        id, triggers[id].frame, triggers[id].done_cycle, start_cycle,
@@ -759,6 +792,7 @@ package af_tb_pkg;
       latencies.push_back(start_cycle - triggers[id].done_cycle);
 
       // once fired, an order goes ahead of every host frame not yet started
+      compared_one(CMP_HOST_OVERTAKE, host_starts.size());
       foreach (host_starts[i]) begin
         if (host_starts[i] > triggers[id].done_cycle + HOST_FIRE_SLACK && host_starts[i] < start_cycle) begin
           fail($sformatf("host frame started in cycle %0d, after trigger %0d completed in cycle %0d and before its order in cycle %0d",

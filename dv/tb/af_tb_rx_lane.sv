@@ -287,6 +287,37 @@ module af_tb_rx_lane
     end while (shortest < 6);
   endfunction
 
+  // The trigger and frame events of every block up to BLOCK, those of BLOCK stamped with STAMP
+  // (and a trigger with the PCS lane, if one is given)
+  function automatic void stamp_events(longint block, longint stamp, int pcs_lane);
+    while (event_block.size() != 0 && event_block[0] <= block) begin
+      if (event_block[0] == block) begin
+        case (event_kind[0])
+          1: begin
+            if (triggers.exists(event_id[0])) begin
+              triggers[event_id[0]].done_cycle = stamp;
+              if (pcs_lane >= 0) triggers[event_id[0]].done_lane = pcs_lane;
+            end
+          end
+          2: if (frames.exists(event_id[0])) frames[event_id[0]].fcs_cycle = stamp;
+          3: if (frames.exists(event_id[0])) frames[event_id[0]].end_cycle = stamp;
+          default: ;
+        endcase
+      end
+      void'(event_block.pop_front());
+      void'(event_kind.pop_front());
+      void'(event_id.pop_front());
+    end
+  endfunction
+
+  // line faults and clock offset
+  function automatic void set_noise(real header_rate, real payload_rate, real gap, real lane_ppm);
+    header_error_rate = header_rate;
+    payload_error_rate = payload_rate;
+    gap_chance = gap;
+    ppm = lane_ppm;
+  endfunction
+
   // Blocks in aggregate order as they reached rx_block: the noise check through the receiver's
   // descrambler, and trigger cycles stamped with the latest arrival so far
   function automatic void check40();
@@ -308,24 +339,7 @@ module af_tb_rx_lane
           end
         end
       end
-      while (event_block.size() != 0 && event_block[0] <= index) begin
-        if (event_block[0] == index) begin
-          case (event_kind[0])
-            1: begin
-              if (triggers.exists(event_id[0])) begin
-                triggers[event_id[0]].done_cycle = stamp40;
-                triggers[event_id[0]].done_lane = int'((index - source_base) % 4);
-              end
-            end
-            2: if (frames.exists(event_id[0])) frames[event_id[0]].fcs_cycle = stamp40;
-            3: if (frames.exists(event_id[0])) frames[event_id[0]].end_cycle = stamp40;
-            default: ;
-          endcase
-        end
-        void'(event_block.pop_front());
-        void'(event_kind.pop_front());
-        void'(event_id.pop_front());
-      end
+      stamp_events(index, stamp40, int'((index - source_base) % 4));
       arrival40.delete(index);
       received40.delete(index);
       plain40.delete(index);
@@ -478,19 +492,7 @@ module af_tb_rx_lane
         if (frames.exists(window_frame[0])) frames[window_frame[0]].noise_hit = 1;
       end
     end
-    while (event_block.size() != 0 && event_block[0] <= window_block[0]) begin
-      if (event_block[0] == window_block[0]) begin
-        case (event_kind[0])
-          1: if (triggers.exists(event_id[0])) triggers[event_id[0]].done_cycle = longint'(cycle) + 1;
-          2: if (frames.exists(event_id[0])) frames[event_id[0]].fcs_cycle = longint'(cycle) + 1;
-          3: if (frames.exists(event_id[0])) frames[event_id[0]].end_cycle = longint'(cycle) + 1;
-          default: ;
-        endcase
-      end
-      void'(event_block.pop_front());
-      void'(event_kind.pop_front());
-      void'(event_id.pop_front());
-    end
+    stamp_events(window_block[0], longint'(cycle) + 1, -1);
   endfunction
 
   // In 40GBASE-R the source checks the blocks in aggregate order. A marker hit by noise only

@@ -55,6 +55,7 @@ task automatic test_selftest();
   if (rx_slip_count == 0) fail("lane 0 found lock without a slip");
   foreach (frames[f]) if (frames[f].noise_hit) fail($sformatf("frame %0d marked as hit by noise on a clean lane", f));
   tb_pcap_close();
+  report_comparisons("orders_traced fcs_zlib tx_blocks pcap_frames");
   $display("tb: selftest: %0d order-like and %0d host-like frames looped back, %0d slips, %0d errors", orders_good,
            host_frames_seen, rx_slip_count, error_count);
   if (error_count != 0) $fatal(1, "tb: selftest failed");
@@ -123,6 +124,7 @@ task automatic test_selftest40();
   end
 `endif
   tb_pcap_close();
+  report_comparisons("orders_traced fcs_zlib tx_blocks tx_markers pcap_frames");
   $display("tb: selftest 40G: %0d order-like and %0d host-like frames looped back, %0d marker rounds, lanes %0d %0d %0d %0d, skews %0d %0d %0d %0d, %0d errors",
            orders_good, host_frames_seen, tx40_markers, lane_order[0], lane_order[1], lane_order[2], lane_order[3],
            lane_skew[0], lane_skew[1], lane_skew[2], lane_skew[3], error_count);
@@ -149,10 +151,11 @@ task automatic test_smoke();
   end
   foreach (latencies[i]) begin
     $display("tb: smoke latency %0d cycles", latencies[i]);
+    compared_one(CMP_LATENCY_TARGET);
     if (latencies[i] > 16) fail($sformatf("latency %0d cycles over 16", latencies[i]));
   end
   if (latencies.size() != 1) fail("no latency measured for the smoke order");
-  finish_test();
+  finish_test("orders_good verdicts copies latency_target trigger_cycles pcap_frames");
 endtask
 
 
@@ -198,6 +201,26 @@ endtask
 task automatic settle(input int cycles = 300);
   wait_lane_idle();
   repeat (cycles) @(posedge clk);
+endtask
+
+// CANCEL, TRIG_BAD and QUEUE_FULL moved by the given amounts since counter_delta_start. A negative
+// cancels or trig_bad leaves that counter free and asks for the given sum of the two instead.
+task automatic check_fire_outcomes(input string label, input int cancels, input int trig_bad, input int queue_full,
+                                   input int cancels_or_trig_bad = -1);
+  int unsigned cancel_delta;
+  int unsigned trig_bad_delta;
+  int unsigned queue_full_delta;
+  read_counters();
+  cancel_delta = counter_delta(tb_reg_const(13));
+  trig_bad_delta = counter_delta(tb_reg_const(14));
+  queue_full_delta = counter_delta(tb_reg_const(15));
+  compared_one(CMP_FIRE_OUTCOMES);
+  if ((cancels >= 0 && cancel_delta != cancels) || (trig_bad >= 0 && trig_bad_delta != trig_bad)
+      || queue_full_delta != queue_full
+      || (cancels_or_trig_bad >= 0 && cancel_delta + trig_bad_delta != cancels_or_trig_bad)) begin
+    fail($sformatf("%s: CANCEL, TRIG_BAD and QUEUE_FULL moved by %0d, %0d and %0d", label, cancel_delta,
+                   trig_bad_delta, queue_full_delta));
+  end
 endtask
 
 task automatic counter_delta_start();
@@ -252,7 +275,9 @@ task automatic test_kill();
   expect_outcome(id, KILLED, "PCS poison after start");
   instr++;
 
-  // PCS poison behind a deferred order
+  // PCS poison behind a deferred order. The fault comes after the trigger fields, so it may stop
+  // the fire (TRIG_BAD) or cancel the order, but not both.
+  counter_delta_start();
   arm(instr);
   frame = new_feed(0);
   frame.add_trigger(instr, 0, 50);
@@ -264,6 +289,7 @@ task automatic test_kill();
   id = next_trigger - 1;
   settle();
   expect_outcome(id, NONE, "PCS poison, deferred order cancelled");
+  check_fire_outcomes("PCS poison behind a deferred order", -1, -1, 0, 1);
   instr++;
 
   // lock loss mid-frame, then relock
@@ -362,6 +388,7 @@ task automatic test_kill();
   instr++;
 
   // cancel: ENABLE cleared while an order waits, the frame long enough to be open then in 40G
+  counter_delta_start();
   arm(instr);
   frame = new_feed(0);
   frame.add_trigger(instr, 0, 50);
@@ -373,6 +400,7 @@ task automatic test_kill();
   reg_write(addr(R_CTRL), (mode << 1) | CTRL_HOST_TX_EN);
   settle();
   expect_outcome(id, NONE, "order cancelled by clearing ENABLE");
+  check_fire_outcomes("ENABLE cleared behind a waiting order", 1, 0, 0);
   enable();
   instr++;
 
@@ -387,6 +415,7 @@ task automatic test_kill();
   instr++;
 
   // queue full: ten deferred triggers in one frame, eight fit
+  counter_delta_start();
   frame = new_feed(0);
   for (int i = 0; i < 10; i++) begin
     arm(instr + i);
@@ -398,6 +427,7 @@ task automatic test_kill();
   for (int i = 0; i < 10; i++) ids.push_back(next_trigger - 10 + i);
   settle(1500);
   for (int i = 0; i < 10; i++) expect_outcome(ids[i], (i < 8) ? GOOD : NONE, $sformatf("queue full, trigger %0d", i));
+  check_fire_outcomes("queue full", 0, 0, 2);
   instr += 10;
 
   // two orders from one frame
@@ -425,7 +455,7 @@ task automatic test_kill();
   expect_outcome(id, GOOD, "order behind a host frame");
   if (host_frames_seen != 1) fail($sformatf("%0d host frames sent, expected 1", host_frames_seen));
 
-  finish_test();
+  finish_test("orders_good orders_killed verdict_killed host_frames fire_outcomes");
 endtask
 
 // a good order and a killed one, the short form of the kill test
@@ -448,7 +478,7 @@ task automatic test_kill_smoke();
   id = next_trigger - 1;
   settle();
   expect_outcome(id, KILLED, "deferred order on a bad FCS");
-  finish_test();
+  finish_test("orders_good orders_killed verdict_killed");
 endtask
 
 //----------------------------------------------------------------------------------------------
@@ -494,6 +524,7 @@ task automatic test_latency();
     if (latency < minimum) minimum = latency;
     if (latency > maximum) maximum = latency;
     last = latency;
+    compared_one(CMP_LATENCY_TARGET);
     if (latency > 16) fail($sformatf("latency %0d cycles over the target of 16", latency));
   end
   $display("tb: latency %s over %0d orders at random TX request phases: min %0d, max %0d cycles (target 16)",
@@ -501,15 +532,8 @@ task automatic test_latency();
   foreach (histogram[i]) if (histogram[i] != 0) line = {line, $sformatf(" %0d:%0d", i, histogram[i])};
   $display("tb: latency histogram (cycles:orders)%s, TX request phases seen %b", line, phases);
   if (phases != ((mode == 1) ? 8'b011 : 8'b111)) fail("latency not measured at every TX request phase");
-  reg_read(addr(R_LAT_LAST), data);
-  if (data != last) fail($sformatf("LAT_LAST %0d, measured %0d", data, last));
-  reg_read(addr(R_LAT_MIN), data);
-  if (data != minimum) fail($sformatf("LAT_MIN %0d, measured %0d", data, minimum));
-  reg_read(addr(R_LAT_MAX), data);
-  if (data != maximum) fail($sformatf("LAT_MAX %0d, measured %0d", data, maximum));
-  reg_read(addr(R_LAT_COUNT), data);
-  if (data != count) fail($sformatf("LAT_COUNT %0d, orders %0d", data, count));
-  finish_test();
+  check_latency_final(last, minimum, maximum, count);
+  finish_test("orders_good latency_target latency_ports latency_regs");
 endtask
 
 // With the lanes in step (SKEW=0), LANE_STAGGER gives every lane a new random phase within its
@@ -536,11 +560,26 @@ task automatic check_latency_registers(input int id, input longint latency, inpu
   reg_read(addr(R_LAT_MIN), data[1]);
   reg_read(addr(R_LAT_MAX), data[2]);
   reg_read(addr(R_LAT_COUNT), data[3]);
+  compared_one(CMP_LATENCY_PORTS, 4);
   if (data[0] != latency || data[1] != minimum || data[2] != maximum || data[3] != orders) begin
     mismatches++;
     fail($sformatf("latency registers after trigger %0d (PCS lane %0d): LAT_LAST %0d, LAT_MIN %0d, LAT_MAX %0d, LAT_COUNT %0d, measured %0d, %0d, %0d over %0d orders",
                    id, triggers[id].done_lane, data[0], data[1], data[2], data[3], latency, minimum, maximum, orders));
   end
+endtask
+
+// the latency registers at the end of a latency test, against the count from the ports
+task automatic check_latency_final(input longint last, input longint minimum, input longint maximum, input int count);
+  int unsigned data;
+  compared_one(CMP_LATENCY_PORTS, 4);
+  reg_read(addr(R_LAT_LAST), data);
+  if (data != last) fail($sformatf("LAT_LAST %0d, measured %0d", data, last));
+  reg_read(addr(R_LAT_MIN), data);
+  if (data != minimum) fail($sformatf("LAT_MIN %0d, measured %0d", data, minimum));
+  reg_read(addr(R_LAT_MAX), data);
+  if (data != maximum) fail($sformatf("LAT_MAX %0d, measured %0d", data, maximum));
+  reg_read(addr(R_LAT_COUNT), data);
+  if (data != count) fail($sformatf("LAT_COUNT %0d, orders %0d", data, count));
 endtask
 
 //----------------------------------------------------------------------------------------------
@@ -598,6 +637,7 @@ task automatic test_latency40();
     if (latency < minimum) minimum = latency;
     if (latency > maximum) maximum = latency;
     last = latency;
+    compared_one(CMP_LATENCY_TARGET);
     if (latency > 16) begin
       fail($sformatf("latency %0d cycles over the target of 16 (trigger cycle %0d, completing block on PCS lane %0d, TX phase %0d, %s TX marker round)",
                      latency, triggers[id].done_cycle, triggers[id].done_lane, phase, marker_round ? "after a" : "no"));
@@ -612,15 +652,8 @@ task automatic test_latency40();
   foreach (phases[l]) if (phases[l] != 3'b111) fail($sformatf("latency not measured at every TX phase with the completing block on PCS lane %0d", l));
   if (marker_next == 0) fail("no order had a TX marker round between its trigger and its start");
   $display("tb: latency registers checked after each of %0d orders, %0d mismatches", count, register_mismatches);
-  reg_read(addr(R_LAT_LAST), data);
-  if (data != last) fail($sformatf("LAT_LAST %0d, measured %0d", data, last));
-  reg_read(addr(R_LAT_MIN), data);
-  if (data != minimum) fail($sformatf("LAT_MIN %0d, measured %0d", data, minimum));
-  reg_read(addr(R_LAT_MAX), data);
-  if (data != maximum) fail($sformatf("LAT_MAX %0d, measured %0d", data, maximum));
-  reg_read(addr(R_LAT_COUNT), data);
-  if (data != count) fail($sformatf("LAT_COUNT %0d, orders %0d", data, count));
-  finish_test();
+  check_latency_final(last, minimum, maximum, count);
+  finish_test("orders_good latency_target latency_ports latency_regs");
 endtask
 
 //----------------------------------------------------------------------------------------------
@@ -751,6 +784,7 @@ task automatic test_latency_fast40();
     if (latency < minimum) minimum = latency;
     if (latency > maximum) maximum = latency;
     last = latency;
+    compared_one(CMP_LATENCY_TARGET);
     if (latency > 16) begin
       fail($sformatf("latency %0d cycles over the target of 16 (trigger %0d completed in cycle %0d on PCS lane %0d, %0d bytes after its fields, TX phase %0d, %s)",
                      latency, id, triggers[id].done_cycle, triggers[id].done_lane, rest, phase,
@@ -776,15 +810,8 @@ task automatic test_latency_fast40();
   if ((next_phases[0] | next_phases[1] | next_phases[2] | next_phases[3]) != 3'b111) begin
     fail("orders with a TX marker round just before the start not seen at every TX phase");
   end
-  reg_read(addr(R_LAT_LAST), data);
-  if (data != last) fail($sformatf("LAT_LAST %0d, measured %0d", data, last));
-  reg_read(addr(R_LAT_MIN), data);
-  if (data != minimum) fail($sformatf("LAT_MIN %0d, measured %0d", data, minimum));
-  reg_read(addr(R_LAT_MAX), data);
-  if (data != maximum) fail($sformatf("LAT_MAX %0d, measured %0d", data, maximum));
-  reg_read(addr(R_LAT_COUNT), data);
-  if (data != count) fail($sformatf("LAT_COUNT %0d, orders %0d", data, count));
-  finish_test();
+  check_latency_final(last, minimum, maximum, count);
+  finish_test("orders_good latency_target latency_ports latency_regs");
 endtask
 
 //----------------------------------------------------------------------------------------------
@@ -1033,7 +1060,7 @@ task automatic test_boundary40();
 
   if (mode != 2) begin
     fail("the boundary test runs in 40GBASE-R only");
-    finish_test();
+    finish_test("orders_good");
   end
   bring_up();
   lanes_in_step();
@@ -1098,7 +1125,7 @@ task automatic test_boundary40();
       end
     end
   end
-  finish_test();
+  finish_test("orders_good");
 endtask
 
 //----------------------------------------------------------------------------------------------
@@ -1144,7 +1171,7 @@ task automatic test_modes();
     expect_outcome(id, GOOD, $sformatf("deferred order after the change to %s", mode_name()));
     instr++;
   end
-  finish_test();
+  finish_test("orders_good tx_markers");
 endtask
 
 //----------------------------------------------------------------------------------------------
@@ -1199,7 +1226,7 @@ task automatic test_prefcs();
     end
   end
   $display("tb: pre-FCS sweep 10G: %0d positions, %0d late, smallest lead %0d cycles", instr - 32'h4000, misses, worst);
-  finish_test();
+  finish_test("orders_good trigger_cycles");
 endtask
 
 //----------------------------------------------------------------------------------------------
@@ -1243,7 +1270,7 @@ task automatic test_b2b();
   if (counter_delta(30) != matched || counter_delta(43) != matched) fail("messages missed");
   if (counter_delta(28) != 0 || counter_delta(29) != 0) fail("sequence errors at minimum gap");
   if (orders_good + orders_killed != 0) fail("orders from triggers that cannot fire");
-  finish_test();
+  finish_test("copies copy_flags_passed");
 endtask
 
 //----------------------------------------------------------------------------------------------
@@ -1452,7 +1479,7 @@ task automatic test_noise();
     fail($sformatf("only %0d orders started before their verdict and passed, fewer than %0d", early_passed,
                    NOISE_SPECULATIVE_MIN));
   end
-  finish_test();
+  finish_test("orders_good orders_killed verdicts copy_flags_failed");
 endtask
 
 //----------------------------------------------------------------------------------------------
@@ -1644,7 +1671,7 @@ task automatic test_corner();
   instr++;
 
   if (mode == 2) corner40(instr);
-  finish_test();
+  finish_test("orders_good copy_flags_failed");
 endtask
 
 //----------------------------------------------------------------------------------------------
@@ -1691,7 +1718,7 @@ task automatic test_los();
   id = trigger_frame(32'h7801, 16, 0, frame_id);
   settle();
   expect_outcome(id, GOOD, "trigger after the signal returns");
-  finish_test();
+  finish_test("host_frames orders_good");
 endtask
 
 //----------------------------------------------------------------------------------------------
@@ -1795,9 +1822,18 @@ task automatic test_host();
   copy_hold = 0;
   copy_stall = 0.0;
   settle(2000);
+
+  // two frames after the release, so that the model matches copies beyond the dropped ones
+  for (int i = 0; i < 2; i++) begin
+    feed_frame frame = new_feed(3);
+    frame.add_filler(200);
+    void'(send_feed(frame));
+    count_feed(frame);
+  end
+  settle(400);
   read_counters();
   if (counter_value[41] == 0) fail("no copy dropped under full backpressure");
-  finish_test();
+  finish_test("host_frames host_overtake copy_flags_passed copies_dropped");
 endtask
 
 //----------------------------------------------------------------------------------------------
@@ -1872,7 +1908,7 @@ task automatic test_reset();
     settle();
     expect_outcome(id, GOOD, "trigger after the second reset");
   end
-  finish_test();
+  finish_test("host_frames reset_cycles orders_good");
 endtask
 
 task automatic bring_up_no_sync();
@@ -1946,7 +1982,7 @@ task automatic test_hitless();
     table_command(fire_instr[i], OP_READ);
     reg_expect(addr(R_TT_RARM), 0, "arm after its fire");
   end
-  finish_test();
+  finish_test("orders_good reg_reads");
 endtask
 
 //----------------------------------------------------------------------------------------------
@@ -1956,6 +1992,7 @@ endtask
 task automatic reg_write_resp(input int unsigned address, input int unsigned data, input bit [3:0] strb,
                               input int expected_resp, input string name);
   reg_write(address, data, strb);
+  compared_one(CMP_WRITE_RESP_EXPECT);
   if (bresp_seen != expected_resp) fail($sformatf("%s: write answered %0d, expected %0d", name, bresp_seen, expected_resp));
 endtask
 
@@ -2107,7 +2144,7 @@ task automatic test_regs();
   reg_expect(addr(R_LAT_MIN), 32'hFFFF_FFFF, "LAT_MIN after the clear");
   reg_expect(addr(R_LAT_COUNT), 0, "LAT_COUNT after the clear");
   reg_expect(addr(R_COUNTER, 32), 0, "FIRE after the clear");
-  finish_test();
+  finish_test("reg_reads unmapped_reads write_resp_expect seq_regs reg_expect");
 endtask
 
 //----------------------------------------------------------------------------------------------
@@ -2251,7 +2288,7 @@ task automatic test_random();
   settle(3000);
   $display("tb: random %s: %0d frames, %0d good and %0d killed orders", mode_name(), frame_count,
            orders_good, orders_killed);
-  finish_test();
+  finish_test("orders_good orders_killed host_frames copy_flags_failed verdict_killed");
 endtask
 
 task automatic run_test(input string name);

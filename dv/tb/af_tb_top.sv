@@ -309,6 +309,7 @@ module af_tb_top;
     end
 
     if (tx40_rounds == am_interval) begin
+      compared_one(CMP_TX_MARKERS);
       for (int l = 0; l < 4; l++) begin
         if (!marker_matches(blocks[l], l)) begin
           fail($sformatf("TX lane %0d: no marker after %0d rounds, block %h", l, am_interval, blocks[l]));
@@ -370,6 +371,7 @@ module af_tb_top;
     // only a good order's price is sure to be the message's, since noise may have hit a killed one
     if ((model_kind == 1) && tx_frame.size() >= ORDER_PRICE_OFF + 8) begin
       int id = int'(get_le(tx_frame, ORDER_PRICE_OFF, 8));
+      if (triggers.exists(id) && triggers[id].done_cycle >= 0) compared_one(CMP_TRIGGER_CYCLES);
       if (triggers.exists(id) && triggers[id].done_cycle >= 0 && model_trigger != triggers[id].done_cycle) begin
         fail($sformatf("trigger %0d completed in cycle %0d, the model says %0d", id, triggers[id].done_cycle,
                        model_trigger));
@@ -379,6 +381,7 @@ module af_tb_top;
     if (how == 0 && fcs_good(tx_frame)) begin
       for (int i = 0; i < tx_frame.size() - 4; i++) tb_pcap_byte(tx_frame[i]);
       tb_pcap_end(tx_start_cycle);
+      compared_one(CMP_PCAP_FRAMES);
     end
     tx_frame.delete();
     tx_in_frame = 0;
@@ -395,6 +398,7 @@ module af_tb_top;
       tx_scramble_state = {tx_scramble_state[56:0], line[i+2]};
     end
     block_type = payload[7:0];
+    compared_one(CMP_TX_BLOCKS);
 
     // after a mode change or a marker lock the first block only loads the descrambler
     if (tx_load_only) begin
@@ -485,6 +489,7 @@ module af_tb_top;
 
     // reset behaviour of the ports
     if (in_reset && checks_on) begin
+      compared_one(CMP_RESET_CYCLES);
       if (s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid || s_axil_rvalid) begin
         fail("register slave active in reset");
       end
@@ -606,9 +611,9 @@ module af_tb_top;
       end
     end
 
-    // RX lanes, with the gaps before each block
+    // RX lanes, with the gaps before each block. The block ignores rx_block in reset.
     for (int lane = 0; lane < 4; lane++) begin
-      if (rx_valid[lane]) begin
+      if (rx_valid[lane] && !in_reset) begin
 `ifndef AF_TB_NO_MODEL
         if (rx_gap[lane] != 0 && rx_seen[lane]) afm_rx_gap(lane, rx_gap[lane]);
         afm_rx_block(lane, rx_block[lane][65:2], rx_block[lane][1:0], cycle);
@@ -621,6 +626,11 @@ module af_tb_top;
     end
 
     if (!in_reset && dut_mode != 2 && rx_slip[3:1] != 0) fail("rx_slip on an unused lane");
+
+    // slips against the lock rule, after the blocks of the cycle
+`ifndef AF_TB_NO_MODEL
+    for (int lane = 0; lane < 4; lane++) if (!in_reset && rx_slip[lane]) afm_rx_slip(lane);
+`endif
 
     // the interface's spacing of valid blocks in 40GBASE-R, kept by the lane models
     for (int lane = 0; lane < 4; lane++) begin
@@ -643,6 +653,7 @@ module af_tb_top;
     end
 
     // TX lanes
+    if (checks_on) compared_one(CMP_TX_HANDSHAKE);
     for (int lane = 0; lane < 4 && checks_on; lane++) begin
       if (tx_valid[lane] !== tx_ready_before[lane]) begin
         fail($sformatf("TX lane %0d: tx_valid %b, tx_ready one cycle earlier %b", lane, tx_valid[lane],
@@ -670,9 +681,12 @@ module af_tb_top;
           if (!tx_idle_known[lane]) begin
             tx_idle_lane[lane] = tx_block[lane];
             tx_idle_known[lane] = 1;
-          end else if (tx_block[lane] != tx_idle_lane[lane]) begin
-            fail($sformatf("unused TX lane %0d changed its block", lane));
-            tx_idle_lane[lane] = tx_block[lane];
+          end else begin
+            compared_one(CMP_TX_UNUSED_LANES);
+            if (tx_block[lane] != tx_idle_lane[lane]) begin
+              fail($sformatf("unused TX lane %0d changed its block", lane));
+              tx_idle_lane[lane] = tx_block[lane];
+            end
           end
         end
       end
@@ -691,6 +705,7 @@ module af_tb_top;
       copy_last_keep = m_axis_rx_tkeep;
       copy_last_last = m_axis_rx_tlast;
       if (m_axis_rx_tvalid && m_axis_rx_tready) begin
+        compared_one(CMP_COPY_BEATS);
         if (!m_axis_rx_tlast && m_axis_rx_tkeep != '1) fail("RX copy beat not full before tlast");
         if (m_axis_rx_tlast && (m_axis_rx_tkeep == 0 || ((m_axis_rx_tkeep + 1) & m_axis_rx_tkeep) != 0)) begin
           fail($sformatf("RX copy last beat tkeep %h", m_axis_rx_tkeep));
@@ -771,6 +786,7 @@ module af_tb_top;
   task automatic reg_expect(input int unsigned address, input int unsigned expected, input string name);
     int unsigned data;
     reg_read(address, data);
+    compared_one(CMP_REG_EXPECT);
     if (data != expected) fail($sformatf("%s reads %h, expected %h", name, data, expected));
   endtask
 
@@ -895,22 +911,10 @@ module af_tb_top;
   // between lanes absorbs.
   task automatic lanes_noise(input real header_rate, input real payload_rate, input real gap, input real ppm,
                              input real ppm_spread);
-    u_lane0.header_error_rate = header_rate;
-    u_lane1.header_error_rate = header_rate;
-    u_lane2.header_error_rate = header_rate;
-    u_lane3.header_error_rate = header_rate;
-    u_lane0.payload_error_rate = payload_rate;
-    u_lane1.payload_error_rate = payload_rate;
-    u_lane2.payload_error_rate = payload_rate;
-    u_lane3.payload_error_rate = payload_rate;
-    u_lane0.gap_chance = gap;
-    u_lane1.gap_chance = gap;
-    u_lane2.gap_chance = gap;
-    u_lane3.gap_chance = gap;
-    u_lane0.ppm = ppm + ppm_spread * ($urandom_range(200, 0) - 100) / 100.0;
-    u_lane1.ppm = ppm + ppm_spread * ($urandom_range(200, 0) - 100) / 100.0;
-    u_lane2.ppm = ppm + ppm_spread * ($urandom_range(200, 0) - 100) / 100.0;
-    u_lane3.ppm = ppm + ppm_spread * ($urandom_range(200, 0) - 100) / 100.0;
+    u_lane0.set_noise(header_rate, payload_rate, gap, ppm + ppm_spread * ($urandom_range(200, 0) - 100) / 100.0);
+    u_lane1.set_noise(header_rate, payload_rate, gap, ppm + ppm_spread * ($urandom_range(200, 0) - 100) / 100.0);
+    u_lane2.set_noise(header_rate, payload_rate, gap, ppm + ppm_spread * ($urandom_range(200, 0) - 100) / 100.0);
+    u_lane3.set_noise(header_rate, payload_rate, gap, ppm + ppm_spread * ($urandom_range(200, 0) - 100) / 100.0);
   endtask
 
   function automatic int unsigned lane_errors();
@@ -1216,7 +1220,42 @@ module af_tb_top;
 `endif
   endtask
 
-  task automatic finish_test();
+  // The summary of every comparison made, the model's and the testbench's own. Each name in
+  // REQUIRED (separated by spaces) must have been reached at least once.
+  task automatic report_comparisons(input string required);
+    int unsigned counts[string];
+    string line = "";
+    string name = "";
+
+`ifndef AF_TB_NO_MODEL
+    for (int kind = 0; afm_check_name(kind) != ""; kind++) begin
+      counts[afm_check_name(kind)] = afm_check_count(kind);
+      line = {line, $sformatf(" %s=%0d", afm_check_name(kind), afm_check_count(kind))};
+    end
+`endif
+    line = {line, " |"};
+    for (int kind = 0; kind < CMP_KINDS; kind++) begin
+      counts[COMPARISON_NAMES[kind]] = compared[kind];
+      line = {line, $sformatf(" %s=%0d", COMPARISON_NAMES[kind], compared[kind])};
+    end
+    $display("tb: compared, model then testbench:%s", line);
+
+    required = {required, " "};
+    for (int i = 0; i < required.len(); i++) begin
+      if (required[i] != " ") begin
+        name = {name, required.substr(i, i)};
+      end else if (name != "") begin
+        if (!counts.exists(name)) fail($sformatf("no comparison is named %s", name));
+        else if (counts[name] == 0) fail($sformatf("%s never compared", name));
+        name = "";
+      end
+    end
+  endtask
+
+  // Comparisons every test must reach, besides those of its own purpose
+  localparam string REQUIRED_ALWAYS = "write_resp status_reads counters_exact final order_counters tx_blocks";
+
+  task automatic finish_test(input string required = "");
     int unsigned data;
 
     drain();
@@ -1231,9 +1270,9 @@ module af_tb_top;
 `ifndef AF_TB_NO_MODEL
     if (afm_final() != 0) fail("model final check fails");
     $display("tb: model expected %0d orders, saw %0d", afm_orders_expected(), afm_orders_seen());
-    $display("tb: checked %0d write responses, %0d STATUS reads, %0d STATUS lock fields against a steady model value",
-             afm_check_count(0), afm_check_count(1), afm_check_count(2));
+    if (afm_orders_expected() != afm_orders_seen()) fail("orders expected by the model and seen differ");
 `endif
+    compared_one(CMP_ORDER_COUNTERS, 2);
     if (counter_value[tb_reg_const(9)] != orders_good) begin
       fail($sformatf("ORDER_GOOD %0d, good orders decoded %0d", counter_value[tb_reg_const(9)], orders_good));
     end
@@ -1243,6 +1282,7 @@ module af_tb_top;
     reg_read(addr(R_LAT_COUNT), data);
     $display("tb: LAT_COUNT %0d", data);
     tb_pcap_close();
+    report_comparisons({REQUIRED_ALWAYS, (mode == 2) ? " tx_markers " : " ", required});
     $display("tb: %s %s: %0d good orders, %0d killed, %0d host frames on TX, %0d copies (%0d flagged), %0d errors",
              test_name, mode_name(), orders_good, orders_killed, host_frames_seen, copy_frames,
              copy_failed, error_count);
@@ -1283,6 +1323,7 @@ module af_tb_top;
 `ifndef AF_TB_NO_MODEL
     if (!$value$plusargs("MODEL_VERBOSE=%d", verbose)) verbose = 0;
     afm_set_verbose(verbose);
+    afm_slip_reports(1);
 `endif
     if (mode == 2) start_lanes40();
     else u_lane0.start(lane_rate, 1 + $urandom_range(64, 0));
