@@ -28,6 +28,22 @@ tb_pcap = bash dv/tb/check_pcap.sh $(TB_BUILD)/$(1)/tx.pcap $(2)
 
 TB_DEPS := $(TB_LIB).so $(TB_MODEL_LIB) $(TB_SOURCES)
 
+# $(call tb_test,RUN,TEST,MODE,SEED,EXTRA,MIN_IPV4_FRAMES): the rule of a test of one run, named
+# test-top-RUN, with its capture checked by tb_pcap when MIN_IPV4_FRAMES is given
+define tb_test
+test-top-$(1): $$(TB_DEPS)
+	$$(call tb_sim,$(1),$(2),$(3),$(4),$(5))
+$(if $(6),	$$(call tb_pcap,$(1),$(6)))
+endef
+
+# Long frames with early and late triggers, enough in each mode for 50 orders started before their
+# verdict and killed on a frame hit by noise
+TB_NOISE := $(call sim_plusarg,WATCHDOG=6000000) $(call sim_plusarg,FRAMES=12000)
+TB_NOISE_LONG_10G := $(call sim_plusarg,LONG_FRAMES=6000)
+TB_NOISE_LONG_25G := $(call sim_plusarg,LONG_FRAMES=7000)
+TB_NOISE_LONG_40G := $(call sim_plusarg,LONG_FRAMES=10000)
+TB_STRESS := $(call sim_plusarg,WATCHDOG=2000000) $(call sim_plusarg,FRAMES=4000) $(call sim_plusarg,ERROR_RATE=1e-3)
+
 # lane model and TX decoder against a loopback, and the capture check on good and bad checksums
 test-top-selftest: $(TB_LIB).so
 	mkdir -p $(TB_BUILD)/selftest
@@ -57,35 +73,22 @@ test-top-selftest-40g: $(TB_LIB).so $(TB_MODEL_LIB)
 	grep -q '^tb: PASS' $(TB_BUILD)/selftest-40g/sim.log
 	bash dv/tb/check_pcap.sh $(TB_BUILD)/selftest-40g/tx.pcap 16
 
-test-top-smoke-10g: $(TB_DEPS)
-	$(call tb_sim,smoke-10g,smoke,0,11,)
-	$(call tb_pcap,smoke-10g,1)
+$(eval $(call tb_test,smoke-10g,smoke,0,11,,1))
 
-test-top-smoke-25g: $(TB_DEPS)
-	$(call tb_sim,smoke-25g,smoke,1,12,)
-	$(call tb_pcap,smoke-25g,1)
+$(eval $(call tb_test,smoke-25g,smoke,1,12,,1))
 
 # 40GBASE-R: lanes swapped with up to 32 blocks of skew, markers every 256 blocks unless a test
 # says otherwise
-test-top-smoke-40g: $(TB_DEPS)
-	$(call tb_sim,smoke-40g,smoke,2,13,)
-	$(call tb_pcap,smoke-40g,1)
+$(eval $(call tb_test,smoke-40g,smoke,2,13,,1))
 
-test-top-kill-smoke-40g: $(TB_DEPS)
-	$(call tb_sim,kill-smoke-40g,kill-smoke,2,23,)
-	$(call tb_pcap,kill-smoke-40g,1)
+$(eval $(call tb_test,kill-smoke-40g,kill-smoke,2,23,,1))
 
-test-top-kill-40g: $(TB_DEPS)
-	$(call tb_sim,kill-40g,kill,2,24,)
-	$(call tb_pcap,kill-40g,5)
+$(eval $(call tb_test,kill-40g,kill,2,24,,5))
 
 # the marker interval, positions and bytes at their reset values
-test-top-smoke-amreset-40g: $(TB_DEPS)
-	$(call tb_sim,smoke-amreset-40g,smoke,2,14,$(call sim_plusarg,AM_INTERVAL=16383) $(call sim_plusarg,WATCHDOG=400000))
-	$(call tb_pcap,smoke-amreset-40g,1)
+$(eval $(call tb_test,smoke-amreset-40g,smoke,2,14,$(call sim_plusarg,AM_INTERVAL=16383) $(call sim_plusarg,WATCHDOG=400000),1))
 
-test-top-regs-40g: $(TB_DEPS)
-	$(call tb_sim,regs-40g,regs,2,124,)
+$(eval $(call tb_test,regs-40g,regs,2,124,,))
 
 # Markers every 128 rounds, so that some triggers meet a TX marker round. The first run has one
 # lane 32 blocks late. Its blocks then set the stamp of every block read out, so both slots of a
@@ -111,20 +114,13 @@ test-top-latency-fast-40g: $(TB_DEPS)
 	$(call tb_pcap,latency-fast-40g,200)
 	$(call tb_pcap,latency-fast-step-40g,200)
 
-test-top-b2b-40g: $(TB_DEPS)
-	$(call tb_sim,b2b-40g,b2b,2,53,)
+$(eval $(call tb_test,b2b-40g,b2b,2,53,,))
 
-test-top-noise-40g: $(TB_DEPS)
-	$(call tb_sim,noise-40g,noise,2,67,$(TB_NOISE) $(TB_NOISE_LONG_40G))
-	$(call tb_pcap,noise-40g,1000)
+$(eval $(call tb_test,noise-40g,noise,2,67,$(TB_NOISE) $(TB_NOISE_LONG_40G),1000))
 
-test-top-noise-stress-40g: $(TB_DEPS)
-	$(call tb_sim,noise-stress-40g,noise,2,68,$(TB_STRESS))
-	$(call tb_pcap,noise-stress-40g,1000)
+$(eval $(call tb_test,noise-stress-40g,noise,2,68,$(TB_STRESS),1000))
 
-test-top-noise-margin0-40g: $(TB_DEPS)
-	$(call tb_sim,noise-margin0-40g,noise,2,69,$(TB_STRESS) $(call sim_plusarg,MARGIN=0))
-	$(call tb_pcap,noise-margin0-40g,1000)
+$(eval $(call tb_test,noise-margin0-40g,noise,2,69,$(TB_STRESS) $(call sim_plusarg,MARGIN=0),1000))
 
 # BIP3 in byte 1 and marker bytes of our own
 test-top-corner-40g: $(TB_DEPS)
@@ -133,152 +129,79 @@ test-top-corner-40g: $(TB_DEPS)
 	$(call tb_pcap,corner-40g,100)
 
 # lanes without skew and in step, so that read-out pairs PCS lanes 0 and 1, then 2 and 3
-test-top-boundary-40g: $(TB_DEPS)
-	$(call tb_sim,boundary-40g,boundary,2,74,$(call sim_plusarg,SKEW=0) $(call sim_plusarg,WATCHDOG=400000))
-	$(call tb_pcap,boundary-40g,30)
+$(eval $(call tb_test,boundary-40g,boundary,2,74,$(call sim_plusarg,SKEW=0) $(call sim_plusarg,WATCHDOG=400000),30))
 
-test-top-los-40g: $(TB_DEPS)
-	$(call tb_sim,los-40g,los,2,83,)
-	$(call tb_pcap,los-40g,1)
+$(eval $(call tb_test,los-40g,los,2,83,,1))
 
-test-top-host-40g: $(TB_DEPS)
-	$(call tb_sim,host-40g,host,2,93,$(call sim_plusarg,WATCHDOG=400000))
-	$(call tb_pcap,host-40g,20)
+$(eval $(call tb_test,host-40g,host,2,93,$(call sim_plusarg,WATCHDOG=400000),20))
 
-test-top-reset-40g: $(TB_DEPS)
-	$(call tb_sim,reset-40g,reset,2,103,)
-	$(call tb_pcap,reset-40g,4)
+$(eval $(call tb_test,reset-40g,reset,2,103,,4))
 
-test-top-hitless-40g: $(TB_DEPS)
-	$(call tb_sim,hitless-40g,hitless,2,113,$(call sim_plusarg,WATCHDOG=400000))
-	$(call tb_pcap,hitless-40g,32)
+$(eval $(call tb_test,hitless-40g,hitless,2,113,$(call sim_plusarg,WATCHDOG=400000),32))
 
-test-top-random-40g: $(TB_DEPS)
-	$(call tb_sim,random-40g,random,2,133,$(call sim_plusarg,WATCHDOG=4000000) $(call sim_plusarg,FRAMES=3000))
-	$(call tb_pcap,random-40g,250)
+$(eval $(call tb_test,random-40g,random,2,133,$(call sim_plusarg,WATCHDOG=4000000) $(call sim_plusarg,FRAMES=3000),250))
 
 # starts in 10GBASE-R, changes to 40GBASE-R and back
-test-top-modes-40g: $(TB_DEPS)
-	$(call tb_sim,modes-40g,modes,0,141,)
-	$(call tb_pcap,modes-40g,5)
+$(eval $(call tb_test,modes-40g,modes,0,141,,5))
 
-test-top-kill-10g: $(TB_DEPS)
-	$(call tb_sim,kill-10g,kill,0,21,)
-	$(call tb_pcap,kill-10g,5)
+$(eval $(call tb_test,kill-10g,kill,0,21,,5))
 
-test-top-kill-25g: $(TB_DEPS)
-	$(call tb_sim,kill-25g,kill,1,22,)
-	$(call tb_pcap,kill-25g,5)
+$(eval $(call tb_test,kill-25g,kill,1,22,,5))
 
-test-top-latency-10g: $(TB_DEPS)
-	$(call tb_sim,latency-10g,latency,0,31,)
-	$(call tb_pcap,latency-10g,64)
+$(eval $(call tb_test,latency-10g,latency,0,31,,64))
 
-test-top-latency-25g: $(TB_DEPS)
-	$(call tb_sim,latency-25g,latency,1,32,)
-	$(call tb_pcap,latency-25g,64)
+$(eval $(call tb_test,latency-25g,latency,1,32,,64))
 
-test-top-prefcs-10g: $(TB_DEPS)
-	$(call tb_sim,prefcs-10g,prefcs,0,41,$(call sim_plusarg,WATCHDOG=400000))
-	$(call tb_pcap,prefcs-10g,40)
+$(eval $(call tb_test,prefcs-10g,prefcs,0,41,$(call sim_plusarg,WATCHDOG=400000),40))
 
-test-top-b2b-10g: $(TB_DEPS)
-	$(call tb_sim,b2b-10g,b2b,0,51,)
+$(eval $(call tb_test,b2b-10g,b2b,0,51,,))
 
-test-top-b2b-25g: $(TB_DEPS)
-	$(call tb_sim,b2b-25g,b2b,1,52,)
+$(eval $(call tb_test,b2b-25g,b2b,1,52,,))
 
-# Long frames with early and late triggers, enough in each mode for 50 orders started before their
-# verdict and killed on a frame hit by noise
-TB_NOISE := $(call sim_plusarg,WATCHDOG=6000000) $(call sim_plusarg,FRAMES=12000)
-TB_NOISE_LONG_10G := $(call sim_plusarg,LONG_FRAMES=6000)
-TB_NOISE_LONG_25G := $(call sim_plusarg,LONG_FRAMES=7000)
-TB_NOISE_LONG_40G := $(call sim_plusarg,LONG_FRAMES=10000)
-TB_STRESS := $(call sim_plusarg,WATCHDOG=2000000) $(call sim_plusarg,FRAMES=4000) $(call sim_plusarg,ERROR_RATE=1e-3)
+$(eval $(call tb_test,noise-10g,noise,0,61,$(TB_NOISE) $(TB_NOISE_LONG_10G),1000))
 
-test-top-noise-10g: $(TB_DEPS)
-	$(call tb_sim,noise-10g,noise,0,61,$(TB_NOISE) $(TB_NOISE_LONG_10G))
-	$(call tb_pcap,noise-10g,1000)
-
-test-top-noise-25g: $(TB_DEPS)
-	$(call tb_sim,noise-25g,noise,1,62,$(TB_NOISE) $(TB_NOISE_LONG_25G))
-	$(call tb_pcap,noise-25g,1000)
+$(eval $(call tb_test,noise-25g,noise,1,62,$(TB_NOISE) $(TB_NOISE_LONG_25G),1000))
 
 # ten times the target error rate, to hit more frames in the same time
-test-top-noise-stress-10g: $(TB_DEPS)
-	$(call tb_sim,noise-stress-10g,noise,0,63,$(TB_STRESS))
-	$(call tb_pcap,noise-stress-10g,1000)
+$(eval $(call tb_test,noise-stress-10g,noise,0,63,$(TB_STRESS),1000))
 
-test-top-noise-stress-25g: $(TB_DEPS)
-	$(call tb_sim,noise-stress-25g,noise,1,64,$(TB_STRESS))
-	$(call tb_pcap,noise-stress-25g,1000)
+$(eval $(call tb_test,noise-stress-25g,noise,1,64,$(TB_STRESS),1000))
 
 # zero margin: good orders may be killed, bad ones must still never escape
-test-top-noise-margin0-10g: $(TB_DEPS)
-	$(call tb_sim,noise-margin0-10g,noise,0,65,$(TB_STRESS) $(call sim_plusarg,MARGIN=0))
-	$(call tb_pcap,noise-margin0-10g,1000)
+$(eval $(call tb_test,noise-margin0-10g,noise,0,65,$(TB_STRESS) $(call sim_plusarg,MARGIN=0),1000))
 
-test-top-noise-margin0-25g: $(TB_DEPS)
-	$(call tb_sim,noise-margin0-25g,noise,1,66,$(TB_STRESS) $(call sim_plusarg,MARGIN=0))
-	$(call tb_pcap,noise-margin0-25g,1000)
+$(eval $(call tb_test,noise-margin0-25g,noise,1,66,$(TB_STRESS) $(call sim_plusarg,MARGIN=0),1000))
 
-test-top-regs-10g: $(TB_DEPS)
-	$(call tb_sim,regs-10g,regs,0,121,)
+$(eval $(call tb_test,regs-10g,regs,0,121,,))
 
 # register writes with bits above the 12-bit length fields
-test-top-regs-wide-10g: $(TB_DEPS)
-	$(call tb_sim,regs-wide-10g,regs,0,122,$(call sim_plusarg,WIDE_WRITES=1))
+$(eval $(call tb_test,regs-wide-10g,regs,0,122,$(call sim_plusarg,WIDE_WRITES=1),))
 
-test-top-corner-10g: $(TB_DEPS)
-	$(call tb_sim,corner-10g,corner,0,71,$(call sim_plusarg,WATCHDOG=600000))
-	$(call tb_pcap,corner-10g,100)
+$(eval $(call tb_test,corner-10g,corner,0,71,$(call sim_plusarg,WATCHDOG=600000),100))
 
-test-top-corner-25g: $(TB_DEPS)
-	$(call tb_sim,corner-25g,corner,1,72,$(call sim_plusarg,WATCHDOG=600000))
-	$(call tb_pcap,corner-25g,100)
+$(eval $(call tb_test,corner-25g,corner,1,72,$(call sim_plusarg,WATCHDOG=600000),100))
 
-test-top-los-10g: $(TB_DEPS)
-	$(call tb_sim,los-10g,los,0,81,)
-	$(call tb_pcap,los-10g,1)
+$(eval $(call tb_test,los-10g,los,0,81,,1))
 
-test-top-host-10g: $(TB_DEPS)
-	$(call tb_sim,host-10g,host,0,91,$(call sim_plusarg,WATCHDOG=400000))
-	$(call tb_pcap,host-10g,20)
+$(eval $(call tb_test,host-10g,host,0,91,$(call sim_plusarg,WATCHDOG=400000),20))
 
-test-top-reset-10g: $(TB_DEPS)
-	$(call tb_sim,reset-10g,reset,0,101,)
-	$(call tb_pcap,reset-10g,4)
+$(eval $(call tb_test,reset-10g,reset,0,101,,4))
 
-test-top-hitless-10g: $(TB_DEPS)
-	$(call tb_sim,hitless-10g,hitless,0,111,$(call sim_plusarg,WATCHDOG=400000))
-	$(call tb_pcap,hitless-10g,32)
+$(eval $(call tb_test,hitless-10g,hitless,0,111,$(call sim_plusarg,WATCHDOG=400000),32))
 
-test-top-random-10g: $(TB_DEPS)
-	$(call tb_sim,random-10g,random,0,131,$(call sim_plusarg,WATCHDOG=6000000) $(call sim_plusarg,FRAMES=6000))
-	$(call tb_pcap,random-10g,500)
+$(eval $(call tb_test,random-10g,random,0,131,$(call sim_plusarg,WATCHDOG=6000000) $(call sim_plusarg,FRAMES=6000),500))
 
-test-top-random-25g: $(TB_DEPS)
-	$(call tb_sim,random-25g,random,1,132,$(call sim_plusarg,WATCHDOG=6000000) $(call sim_plusarg,FRAMES=6000))
-	$(call tb_pcap,random-25g,500)
+$(eval $(call tb_test,random-25g,random,1,132,$(call sim_plusarg,WATCHDOG=6000000) $(call sim_plusarg,FRAMES=6000),500))
 
-test-top-regs-25g: $(TB_DEPS)
-	$(call tb_sim,regs-25g,regs,1,123,)
+$(eval $(call tb_test,regs-25g,regs,1,123,,))
 
-test-top-los-25g: $(TB_DEPS)
-	$(call tb_sim,los-25g,los,1,82,)
-	$(call tb_pcap,los-25g,1)
+$(eval $(call tb_test,los-25g,los,1,82,,1))
 
-test-top-host-25g: $(TB_DEPS)
-	$(call tb_sim,host-25g,host,1,92,$(call sim_plusarg,WATCHDOG=400000))
-	$(call tb_pcap,host-25g,20)
+$(eval $(call tb_test,host-25g,host,1,92,$(call sim_plusarg,WATCHDOG=400000),20))
 
-test-top-reset-25g: $(TB_DEPS)
-	$(call tb_sim,reset-25g,reset,1,102,)
-	$(call tb_pcap,reset-25g,4)
+$(eval $(call tb_test,reset-25g,reset,1,102,,4))
 
-test-top-hitless-25g: $(TB_DEPS)
-	$(call tb_sim,hitless-25g,hitless,1,112,$(call sim_plusarg,WATCHDOG=400000))
-	$(call tb_pcap,hitless-25g,32)
+$(eval $(call tb_test,hitless-25g,hitless,1,112,$(call sim_plusarg,WATCHDOG=400000),32))
 
 # The same testbench in Verilator, for coverage runs: build/tb/verilator/Vaf_tb_top +TEST=... +MODE=...
 # Add --coverage through TB_VERILATOR_FLAGS.
