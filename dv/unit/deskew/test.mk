@@ -1,4 +1,5 @@
 # Marker lock and deskew unit tests
+include dv/unit/unit.mk
 DK_DIR := dv/unit/deskew
 DK_BUILD = $(BUILD)/deskew
 DK_RTL ?= rtl/af_ram_1r1w.sv rtl/af_fifo.sv rtl/af_am_lock.sv rtl/af_deskew.sv
@@ -12,12 +13,10 @@ DK_SEED ?= 1
 # rewritten on every run, so that a change of DK_RTL takes effect
 .PHONY: $(DK_BUILD)/tb.f
 $(DK_BUILD)/tb.f: $(DK_SOURCES)
-	mkdir -p $(DK_BUILD)
-	printf '%s\n' $(abspath $(DK_SOURCES)) > $@.$$$$ && mv -f $@.$$$$ $@
+	$(call unit_filelist,$(DK_SOURCES))
 
 # $(call dk_run,NAME,SEED,DUT_MODULE,PLUSARGS)
-dk_run = cd $(DK_BUILD) && $(call sim_run,tb_deskew,tb.f,$(2),$(3),$(4)) > $(1).log 2>&1; \
-  status=$$?; tail -4 $(1).log; grep -q 'tb_deskew: PASS' $(1).log && [ $$status -eq 0 ]
+dk_run = $(call unit_run,$(DK_BUILD),tb_deskew,$(1),$(2),$(3),$(4),4)
 
 test-deskew-directed: $(DK_BUILD)/tb.f
 	$(call dk_run,directed,$(DK_SEED),af_deskew,$(call sim_plusarg,test=directed) $(call sim_plusarg,interval=127))

@@ -1,4 +1,5 @@
 # Lane lock unit test
+include dv/unit/unit.mk
 LL_DIR := dv/unit/lane_lock
 LL_BUILD = $(BUILD)/lane_lock
 LL_SOURCES := rtl/af_pkg.sv rtl/af_lane_lock.sv $(LL_DIR)/tb_lane_lock.sv
@@ -7,10 +8,7 @@ LL_SEED ?= 5
 .PHONY: test-lanelock
 
 $(LL_BUILD)/tb.f: $(LL_SOURCES)
-	mkdir -p $(LL_BUILD)
-	printf '%s\n' $(abspath $(LL_SOURCES)) > $@.$$$$ && mv -f $@.$$$$ $@
+	$(call unit_filelist,$(LL_SOURCES))
 
 test-lanelock: $(LL_BUILD)/tb.f
-	cd $(LL_BUILD) && $(call sim_run,tb_lane_lock,tb.f,$(LL_SEED),af_lane_lock,$(call sim_plusarg,cycles=400000)) \
-	  > run.log 2>&1; status=$$?; tail -3 run.log; \
-	  grep -q 'tb_lane_lock: PASS' run.log && [ $$status -eq 0 ]
+	$(call unit_run,$(LL_BUILD),tb_lane_lock,run,$(LL_SEED),af_lane_lock,$(call sim_plusarg,cycles=400000),3)

@@ -1,4 +1,5 @@
 # Frame parser and feed framer unit tests
+include dv/unit/unit.mk
 PF_DIR := dv/unit/parser_feed
 PF_BUILD = $(BUILD)/parser
 PF_SOURCES := rtl/af_pkg.sv rtl/af_feed_walk.sv rtl/af_hdr_capture.sv rtl/af_ipv4_csum.sv rtl/af_frame_parser.sv rtl/af_feed_framer.sv \
@@ -10,12 +11,10 @@ PF_SEED ?= 1
   test-parser-boundary-40g test-parser-stream-40g test-parser-stream-40g-short
 
 $(PF_BUILD)/tb.f: $(PF_SOURCES)
-	mkdir -p $(PF_BUILD)
-	printf '%s\n' $(abspath $(PF_SOURCES)) > $@.$$$$ && mv -f $@.$$$$ $@
+	$(call unit_filelist,$(PF_SOURCES))
 
 # $(call pf_run,NAME,SEED,DUT_MODULE,PLUSARGS)
-pf_run = cd $(PF_BUILD) && $(call sim_run,tb_parser_feed,tb.f,$(2),$(3),$(4)) > $(1).log 2>&1; \
-  status=$$?; tail -4 $(1).log; grep -q 'tb_parser_feed: PASS' $(1).log && [ $$status -eq 0 ]
+pf_run = $(call unit_run,$(PF_BUILD),tb_parser_feed,$(1),$(2),$(3),$(4),4)
 
 test-parser-directed: $(PF_BUILD)/tb.f
 	$(call pf_run,directed,$(PF_SEED),af_frame_parser,$(call sim_plusarg,test=directed))

@@ -1,4 +1,5 @@
 # RX check unit tests: FCS check, verdict and RX copy together
+include dv/unit/unit.mk
 RC_DIR := dv/unit/rx_check
 RC_BUILD = $(BUILD)/rx_check
 RC_SOURCES := rtl/af_pkg.sv rtl/macros/fakeregfile_128x64.sv rtl/af_ram_1r1w.sv rtl/af_fifo.sv \
@@ -9,12 +10,10 @@ RC_SEED ?= 1
 .PHONY: test-rxcheck-directed test-rxcheck-random-1 test-rxcheck-random-2 test-rxcheck-random-3
 
 $(RC_BUILD)/tb.f: $(RC_SOURCES)
-	mkdir -p $(RC_BUILD)
-	printf '%s\n' $(abspath $(RC_SOURCES)) > $@.$$$$ && mv -f $@.$$$$ $@
+	$(call unit_filelist,$(RC_SOURCES))
 
 # $(call rc_run,NAME,SEED,PLUSARGS)
-rc_run = cd $(RC_BUILD) && $(call sim_run,tb_rx_check,tb.f,$(2),af_rx_copy,$(3)) > $(1).log 2>&1; \
-  status=$$?; tail -5 $(1).log; grep -q 'tb_rx_check: PASS' $(1).log && [ $$status -eq 0 ]
+rc_run = $(call unit_run,$(RC_BUILD),tb_rx_check,$(1),$(2),af_rx_copy,$(3),5)
 
 test-rxcheck-directed: $(RC_BUILD)/tb.f
 	$(call rc_run,directed,$(RC_SEED),$(call sim_plusarg,test=directed))

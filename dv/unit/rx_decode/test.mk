@@ -1,4 +1,5 @@
 # Receive decode unit tests
+include dv/unit/unit.mk
 RXD_DIR := dv/unit/rx_decode
 RXD_BUILD = $(BUILD)/rx_decode
 RXD_SOURCES := rtl/af_pkg.sv rtl/af_rx_decode.sv $(RXD_DIR)/rxd_model_pkg.sv $(RXD_DIR)/tb_rx_decode.sv
@@ -7,13 +8,10 @@ RXD_SEED ?= 1
 .PHONY: test-decode-directed test-decode-random-1 test-decode-random-2 test-decode-random-3
 
 $(RXD_BUILD)/tb.f: $(RXD_SOURCES)
-	mkdir -p $(RXD_BUILD)
-	printf '%s\n' $(abspath $(RXD_SOURCES)) > $@.$$$$ && mv -f $@.$$$$ $@
+	$(call unit_filelist,$(RXD_SOURCES))
 
 # $(call rxd_run,NAME,SEED,PLUSARGS)
-rxd_run = cd $(RXD_BUILD) && $(call sim_run,tb_rx_decode,tb.f,$(2),af_rx_decode,$(3)) \
-  > $(1).log 2>&1; status=$$?; tail -3 $(1).log; \
-  grep -q 'tb_rx_decode: PASS' $(1).log && [ $$status -eq 0 ]
+rxd_run = $(call unit_run,$(RXD_BUILD),tb_rx_decode,$(1),$(2),af_rx_decode,$(3),3)
 
 test-decode-directed: $(RXD_BUILD)/tb.f
 	$(call rxd_run,directed,$(RXD_SEED),$(call sim_plusarg,test=directed))

@@ -1,4 +1,5 @@
 # Trigger table unit tests
+include dv/unit/unit.mk
 TT_DIR := dv/unit/trigger_table
 TT_BUILD = $(BUILD)/table
 TT_SOURCES := rtl/af_pkg.sv rtl/macros/fakeram7_256x256.sv rtl/macros/fakeram_256x128.sv \
@@ -8,13 +9,10 @@ TT_SEED ?= 1
 .PHONY: test-table-directed test-table-random-1 test-table-random-2 test-table-random-3
 
 $(TT_BUILD)/tb.f: $(TT_SOURCES)
-	mkdir -p $(TT_BUILD)
-	printf '%s\n' $(abspath $(TT_SOURCES)) > $@.$$$$ && mv -f $@.$$$$ $@
+	$(call unit_filelist,$(TT_SOURCES))
 
 # $(call tt_run,NAME,SEED,PLUSARGS)
-tt_run = cd $(TT_BUILD) && $(call sim_run,tb_trigger_table,tb.f,$(2),af_trigger_table,$(3)) \
-  > $(1).log 2>&1; status=$$?; tail -3 $(1).log; \
-  grep -q 'tb_trigger_table: PASS' $(1).log && [ $$status -eq 0 ]
+tt_run = $(call unit_run,$(TT_BUILD),tb_trigger_table,$(1),$(2),af_trigger_table,$(3),3)
 
 test-table-directed: $(TT_BUILD)/tb.f
 	$(call tt_run,directed,$(TT_SEED),$(call sim_plusarg,test=directed))

@@ -1,4 +1,5 @@
 # TX framer unit tests
+include dv/unit/unit.mk
 TXFR_DIR := dv/unit/tx_framer
 TXFR_BUILD = $(BUILD)/tx_framer
 TXFR_SOURCES := rtl/af_pkg.sv rtl/macros/fakeram_256x128.sv rtl/macros/fakeregfile_128x64.sv \
@@ -11,9 +12,7 @@ TXFR_SEED ?= 1
 .PHONY: test-txframer-late
 
 $(TXFR_BUILD)/tb.f: $(TXFR_SOURCES)
-	mkdir -p $(TXFR_BUILD)
-	printf '%s\n' $(abspath $(TXFR_SOURCES)) > $@.$$$$ && mv -f $@.$$$$ $@
+	$(call unit_filelist,$(TXFR_SOURCES))
 
 test-txframer-late: $(TXFR_BUILD)/tb.f
-	cd $(TXFR_BUILD) && $(call sim_run,tb_tx_framer,tb.f,$(TXFR_SEED),af_tx_framer,) > late.log 2>&1; \
-	  status=$$?; tail -6 late.log; grep -q 'tb_tx_framer: PASS' late.log && [ $$status -eq 0 ]
+	$(call unit_run,$(TXFR_BUILD),tb_tx_framer,late,$(TXFR_SEED),af_tx_framer,,6)

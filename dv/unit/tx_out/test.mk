@@ -1,4 +1,5 @@
 # TX commit point and output stage unit tests
+include dv/unit/unit.mk
 TXOUT_DIR := dv/unit/tx_out
 TXOUT_BUILD = $(BUILD)/tx_out
 TXOUT_SOURCES := rtl/af_pkg.sv rtl/af_tx_commit.sv rtl/af_tx_lanes.sv $(TXOUT_DIR)/tb_tx_out.sv
@@ -7,13 +8,10 @@ TXOUT_SEED ?= 1
 .PHONY: test-txout-directed test-txout-random-1 test-txout-random-2
 
 $(TXOUT_BUILD)/tb.f: $(TXOUT_SOURCES)
-	mkdir -p $(TXOUT_BUILD)
-	printf '%s\n' $(abspath $(TXOUT_SOURCES)) > $@.$$$$ && mv -f $@.$$$$ $@
+	$(call unit_filelist,$(TXOUT_SOURCES))
 
 # $(call txout_run,NAME,SEED,PLUSARGS)
-txout_run = cd $(TXOUT_BUILD) && $(call sim_run,tb_tx_out,tb.f,$(2),af_tx_lanes,$(3)) \
-  > $(1).log 2>&1; status=$$?; tail -8 $(1).log; \
-  grep -q 'tb_tx_out: PASS' $(1).log && [ $$status -eq 0 ]
+txout_run = $(call unit_run,$(TXOUT_BUILD),tb_tx_out,$(1),$(2),af_tx_lanes,$(3),8)
 
 test-txout-directed: $(TXOUT_BUILD)/tb.f
 	$(call txout_run,directed,$(TXOUT_SEED),$(call sim_plusarg,test=directed))
