@@ -21,6 +21,7 @@
 #define ORDER_TIMEOUT  2000
 #define CLEAR_WINDOW   16
 #define HOST_AFTER_FIRE 12
+#define FIRE_BOUND 16
 #define EVENT_HISTORY  256
 #define DESKEW_DEPTH   48
 
@@ -109,6 +110,7 @@ struct rx_frame {
   unsigned len;
   unsigned rec;
   long long bad_block;
+  unsigned long long bad_cycle;
   int pcs_fail, giant;
 
   int l2_done, ipv4, tags, h;
@@ -453,6 +455,14 @@ static void check_order_verdict(struct order *order)
   order->must_good_checked = 1;
 }
 
+/* The design places the fire register 5 cycles after the completing block, so in 10GBASE-R and
+   25GBASE-R a cause found more than FIRE_BOUND cycles later cannot have stopped the fire. In
+   40GBASE-R the stamps of the two differ by the skew, so every later cause may have. */
+static int fired_before(const struct order *order, const struct rx_frame *f)
+{
+  return mode() != AF_MODE_40G && f->bad_cycle > order->trigger_cycle + FIRE_BOUND;
+}
+
 static void cancel_unstarted(void)
 {
   unsigned i;
@@ -471,8 +481,10 @@ enum { CLOSE_NORMAL, CLOSE_ERROR, CLOSE_GIANT, CLOSE_LOCK };
 
 static void mark_bad(struct rx_frame *f)
 {
-  if (f->bad_block < 0)
+  if (f->bad_block < 0) {
     f->bad_block = m.block_index;
+    f->bad_cycle = m.block_cycle;
+  }
 }
 
 static int group_match(unsigned addr, unsigned port)
@@ -809,7 +821,7 @@ static void close_frame(int how)
     struct order *order = &m.orders[i];
     if (order->rec != f->rec)
       continue;
-    if (fail && order->fire_kind == FIRE_SURE) {
+    if (fail && order->fire_kind == FIRE_SURE && !fired_before(order, f)) {
       struct entry *e = &m.table[order->set][order->way];
       order->fire_kind = FIRE_MAYBE_BAD;
       if (e->epoch == order->epoch && e->arm == ARM_CLEAR)
@@ -980,12 +992,7 @@ static void decode(unsigned long long payload, unsigned sync)
 
   /* start, or a control block that ends the frame with an error */
   if (type == 0x78 || type == 0x33 || type == 0x66) {
-    if (m.rx_state == RX_FRAME) {
-      count(AF_CNT_SEQUENCE);
-      close_frame(CLOSE_ERROR);
-    } else if (m.rx_state == RX_PREAMBLE) {
-      count_maybe(AF_CNT_SEQUENCE);
-    }
+    other_control();
     m.rx_state = RX_PREAMBLE;
     m.rx_start_lane4 = type != 0x78;
     return;

@@ -225,7 +225,8 @@ static void send_copy(const unsigned char *bytes, unsigned length)
     afm_copy_byte(bytes[i]);
 }
 
-static void configure(void)
+/* message template 0, group 5 and the lines of order template 2 */
+static void load_feed_and_template(void)
 {
   unsigned line, word;
 
@@ -238,10 +239,15 @@ static void configure(void)
     memcpy(padded, order_template + 16 * line, line == 4 ? 10 : 16);
     for (word = 0; word < 4; word++)
       reg_write(AF_TR_DATA(word), padded[4 * word] | padded[4 * word + 1] << 8 | padded[4 * word + 2] << 16 |
-                                      (unsigned)padded[4 * word + 3] << 24);
+                                  (unsigned)padded[4 * word + 3] << 24);
     reg_write(AF_TR_CMD, line | 2 << AF_TR_CMD_TMPL_SHIFT | AF_TR_CMD_WRITE);
     read_expect(AF_STATUS, 0, 0, "STATUS between template commands");
   }
+}
+
+static void configure(void)
+{
+  load_feed_and_template();
   reg_write(AF_TD_HDR(2), 14 | 34 << 8);
   reg_write(AF_TD_PATCH(2), 0x1F);
   reg_write(AF_TD_OFFSETS(2), 43 | 52 << 8 | 56 << 16 | 61u << 24);
@@ -570,7 +576,7 @@ int main(void)
                                               0xB8, 0x61, 0xC0, 0xA8, 0x00, 0x01, 0xC0, 0xA8, 0x00, 0xC7};
   unsigned char frame[256], host[64], host_expected[64], giant[120];
   unsigned long long start;
-  unsigned length, line, word, i;
+  unsigned length, i;
   int expected_errors = 0;
 
   /* vectors */
@@ -615,19 +621,7 @@ int main(void)
   read_expect(AF_FLAGS, 0, 0, "FLAGS cleared");
 
   /* feed, group and order template */
-  reg_write(AF_MT_OFFSETS(0), 4 | 8 << 8 | 16 << 16);
-  reg_write(AF_MT_TYPE(0), 0x41 | AF_MT_TYPE_ENABLE);
-  reg_write(AF_GROUP_ADDR(5), 0xEF010203);
-  reg_write(AF_GROUP_PORT(5), 5000 | AF_GROUP_PORT_ENABLE);
-  for (line = 0; line < 5; line++) {
-    unsigned char padded[16] = {0};
-    memcpy(padded, order_template + 16 * line, line == 4 ? 10 : 16);
-    for (word = 0; word < 4; word++)
-      reg_write(AF_TR_DATA(word), padded[4 * word] | padded[4 * word + 1] << 8 | padded[4 * word + 2] << 16 |
-                                  (unsigned)padded[4 * word + 3] << 24);
-    reg_write(AF_TR_CMD, line | 2 << AF_TR_CMD_TMPL_SHIFT | AF_TR_CMD_WRITE);
-    read_expect(AF_STATUS, 0, 0, "STATUS between template commands");
-  }
+  load_feed_and_template();
   reg_write(AF_TR_CMD, 2 | 2 << AF_TR_CMD_TMPL_SHIFT);
   read_expect(AF_STATUS, 0, 0, "STATUS after template read");
   read_expect(AF_TR_DATA(2), 0x00006124, 0, "template line read back");
