@@ -455,7 +455,8 @@ task automatic test_kill();
   expect_outcome(id, GOOD, "order behind a host frame");
   if (host_frames_seen != 1) fail($sformatf("%0d host frames sent, expected 1", host_frames_seen));
 
-  finish_test("orders_good orders_killed verdict_killed host_frames fire_outcomes");
+  // the model holds a cancel as sure only outside 40GBASE-R
+  finish_test({"orders_good orders_killed verdict_killed host_frames fire_outcomes", (mode == 2) ? "" : " cancels"});
 endtask
 
 // a good order and a killed one, the short form of the kill test
@@ -1479,7 +1480,7 @@ task automatic test_noise();
     fail($sformatf("only %0d orders started before their verdict and passed, fewer than %0d", early_passed,
                    NOISE_SPECULATIVE_MIN));
   end
-  finish_test("orders_good orders_killed verdicts copy_flags_failed");
+  finish_test({"orders_good orders_killed verdicts copy_flags_failed", (mode == 2) ? "" : " cancels"});
 endtask
 
 //----------------------------------------------------------------------------------------------
