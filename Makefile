@@ -13,6 +13,7 @@ JOBS ?= $(shell nproc)
 
 .PHONY: all ci tools-check lint lint-verilator lint-slang format-check elab test mutants
 
+.DEFAULT_GOAL := all
 all: lint elab test
 
 # the CI command

@@ -11,7 +11,7 @@ SYNTH_STAGES := $(SYNTH_BUILD)/$(TOP)/stages
 EQV_SOURCES := $(filter-out $(SYNTH_EXCLUDE)/%,$(shell grep -Ev '^[[:space:]]*(#|//|$$)' $(TOP_F)))
 EQV_MACRO_LIBS := $(foreach macro,$(SYNTH_MACROS),$(ASAP7_PLATFORM)/lib/NLDM/$(macro).lib)
 
-.PHONY: equiv equiv-synth eqcheck eqcheck-synth
+.PHONY: equiv equiv-synth
 
 equiv_tool_check = command -v $(EQV) >/dev/null || { echo "missing tool: $(EQV)"; exit 1; }
 
@@ -45,7 +45,3 @@ equiv:
 	@test -s $(ROUTED_NETLIST) \
 		|| { echo "equivalence: no routed netlist at $(ROUTED_NETLIST) (run the layout, or give ROUTED_NETLIST=)"; exit 1; }
 	@$(call equiv_job_run,routed,$(abspath $(ROUTED_NETLIST)),$(if $(wildcard $(SYNTH_STAGES)),$(abspath $(SYNTH_STAGES))))
-
-# the former target names, until every document uses the new ones
-eqcheck-synth: equiv-synth
-eqcheck: equiv
