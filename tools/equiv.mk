@@ -40,3 +40,8 @@ eqv_summary = grep -E 'Verdict|Found difference|diagnosis' $(1) | tail -n 5
 # $(call gls_run,TOP,FILELIST,SEED,EXTRA): a netlist with the cell models, in four states from X,
 # with specify paths and timing checks off
 gls_run = $(SIM) sim -f $(2) --top $(1) --seed $(3) -nospecify $(4)
+
+# the equivalence targets under the tool's own name
+.PHONY: eqcheck eqcheck-synth
+eqcheck-synth: equiv-synth
+eqcheck: equiv
