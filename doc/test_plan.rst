@@ -307,8 +307,8 @@ does not.
 Netlist checks
 --------------
 
-The netlists of synthesis and layout are proved equal to the RTL (``make eqcheck-synth``,
-``make eqcheck``), with the RAM macros compared at their pins. The routed netlist runs the smoke
+The netlists of synthesis and layout are proved equal to the RTL (``make equiv-synth``,
+``make equiv``), with the RAM macros compared at their pins. The routed netlist runs the smoke
 tests of each mode and the 40GBASE-R kill smoke test from X under the unchanged testbench and
 reference model (``make gls``), which checks that reset brings the state these tests read to a
 known value. These checks belong to a release and are not part of CI.
