@@ -25,9 +25,10 @@ Weaknesses
 ----------
 
 * In 40GBASE-R a start block can be at ``tx_block`` 14 cycles after its completing block when a TX
-  marker round follows the last round before the fire, one cycle over the budget of 13 in the
-  pipeline table of the design document. ``make latency-sweep-40g`` reaches 14 with some of its
-  seeds. The requirement of 16 cycles holds.
+  marker round follows the last round before the fire, one cycle over the 13 that the architecture
+  budgeted (the pipeline table of the design document now gives 14). ``make latency-sweep-40g``
+  reaches 14 with orders that start at once, and 16 with an order that the margin held at its
+  fire. The requirement of 16 cycles holds.
 * The deskew proofs (``formal-deskew``) run at FIFO depths of 2 and 3, with a marker every 4 or 8
   blocks and a skew of 1 or 2 blocks, not at the real 48 blocks, marker interval and 32 blocks of
   skew. At these sizes no lane goes 40 blocks without a marker slot, so the start guard never holds
@@ -46,14 +47,23 @@ Weaknesses
   reset has cleared it. From X the RTL and the netlist agree.
 * The STATUS check lets a lane gain block lock up to 128 blocks, marker lock up to two marker
   intervals and alignment up to three after the model, and gain them earlier once the blocks that
-  lock needs have arrived, because the model does not see ``rx_slip``. Beyond that window
+  lock needs have arrived. The window was kept when the model began to take ``rx_slip`` from the
+  testbench. Beyond that window
   ``ALIGNED`` is checked only against the lock fields of the same read, so an ``ALIGNED`` that
   stayed set after an overflow with every lane locked would not be caught.
-* ``QUEUE_COUNT`` is checked only from above and as zero once drained, because the interface does
-  not say when an order leaves the queue.
+* ``QUEUE_COUNT`` is checked only from above and as zero once drained. The interface document
+  gives when an order leaves the queue, but the model does not follow the commit point cycle by
+  cycle.
 * ``BLOCK_TYPE`` is still checked as a range of one per lane-0 lock in 10GBASE-R and 25GBASE-R,
   one per mode change, and the invalid types counted in the 16 cycles before a mode change,
-  because the design document does not say whether the descrambler runs on blocks before lock.
+  because the model leaves open whether the descrambler runs on blocks before lock, which the design
+  document now gives (it runs on every valid lane-0 block).
+* In 40GBASE-R the model leaves ``CANCEL`` open from zero, because the lane skew separates the
+  stamps of the fire and of a later fault. The kill tests check three cancel cases directly
+  (poison behind a deferred order, a cleared ``ENABLE`` and a full queue).
+* ``test-top-corner-40g`` checks two invalid headers in one read-out pair only by a ``SYNC_HDR``
+  change of two, which does not show that they shared a beat. The cover point for it is reached
+  in the noise tests.
 * The noise tests count an order as started before its verdict from the cycle its start block
   leaves, which can be later than the queue's start, so the counts are lower bounds.
 * Beats whose two slots carry different stamps arise only at some lane phases. The in-step latency
