@@ -57,7 +57,8 @@ Lane ports
    * - ``rx_slip[3:0]``
      - out
      - One-cycle request to the lane's gearbox to slip one bit. After a slip the lane ignores
-       four valid blocks before it tests headers again.
+       four valid blocks before it tests headers again. A valid block at ``rx_block`` in the cycle
+       of the pulse is the first of the four.
    * - ``tx_ready[3:0]``
      - in
      - Block request from the lane's TX gearbox. In 40GBASE-R the four requests arrive in the
