@@ -2275,9 +2275,117 @@ task automatic run_test(input string name);
     "hitless": test_hitless();
     "regs": test_regs();
     "random": test_random();
+    "skew-edge": test_skew_edge();
     default: begin
       fail($sformatf("unknown test %s", name));
       $fatal(1, "tb: unknown test");
     end
   endcase
+endtask
+
+//----------------------------------------------------------------------------------------------
+// 40GBASE-R deskew at the marker interval bound for the skew
+//----------------------------------------------------------------------------------------------
+
+// four spoiled markers in a row take the lane out of marker lock, and it keeps its block lock and skew
+task automatic spoil_markers(input int lane);
+  case (lane)
+    0: u_lane0.markers_to_spoil = 4;
+    1: u_lane1.markers_to_spoil = 4;
+    2: u_lane2.markers_to_spoil = 4;
+    default: u_lane3.markers_to_spoil = 4;
+  endcase
+  wait (u_lane0.markers_to_spoil == 0 && u_lane1.markers_to_spoil == 0 && u_lane2.markers_to_spoil == 0
+        && u_lane3.markers_to_spoil == 0);
+  repeat (20) @(posedge clk);
+endtask
+
+// New phases within the block period for every lane, set in a cycle in which all four have sent
+// the same number of blocks. Their counts then never differ by more than one, so the skew that the
+// lanes were set up with grows by less than a block.
+task automatic rephase_lanes();
+  for (int tries = 0; tries < 2000; tries++) begin
+    after_edge();
+    if (lane_ticks[1] == lane_ticks[0] && lane_ticks[2] == lane_ticks[0] && lane_ticks[3] == lane_ticks[0]) begin
+      u_lane0.credit = u_lane0.chance();
+      u_lane1.credit = u_lane1.chance();
+      u_lane2.credit = u_lane2.chance();
+      u_lane3.credit = u_lane3.chance();
+      return;
+    end
+  end
+  fail("the 40GBASE-R lanes never have sent the same number of blocks");
+endtask
+
+// Each round takes one lane out of marker lock, so that it is the last lane to gain marker lock
+// again. When that is a lane ahead of the latest one, the latest lane is only AM_INTERVAL + 1
+// minus the skew blocks past its marker at that moment, and the start guard alone keeps the lanes
+// on the same round. A trigger after each relock must then give a good order. Below the bound the
+// guard may align the lanes a round apart, and the stream they give is not whole, so there only
+// the rounds in which the latest lane relocks last must give a good order. The last round is one
+// of those, so that the counters are read from a whole stream.
+task automatic test_skew_edge();
+  int rounds;
+  int latest = 0;
+  bit bound_met;
+  int frame_id;
+  int id;
+  int good_rounds = 0;
+  int frames_sent = 0;
+  int unsigned instr = 32'hA000;
+
+  // whole turns of the four lanes, ending on the latest
+  if (!$value$plusargs("FRAMES=%d", rounds)) rounds = 24;
+  rounds = 4 * ((rounds + 3) / 4);
+  foreach (lane_skew[k]) if (lane_skew[k] > lane_skew[latest]) latest = k;
+  bound_met = am_interval + 1 > 40 + lane_skew[latest];
+  allow_good_kill = !bound_met;
+  $display("tb: skew edge: AM_INTERVAL %0d, largest skew %0d blocks on lane %0d, bound %s", am_interval,
+           lane_skew[latest], latest, bound_met ? "met" : "not met");
+
+  bring_up(60);
+  counter_delta_start();
+  arm(instr);
+  id = trigger_frame(instr, 24, 0, frame_id);
+  frames_sent++;
+  settle();
+  expect_outcome(id, bound_met ? GOOD : (GOOD | NONE | KILLED), "trigger after bring-up");
+  instr++;
+
+  for (int round = 0; round < rounds; round++) begin
+    int lane = (latest + 1 + round) % 4;
+    int unsigned base[64];
+
+    rephase_lanes();
+    repeat ($urandom_range(3 * am_interval, 0)) @(posedge clk);
+
+    read_counters();
+    base = counter_value;
+    spoil_markers(lane);
+    wait_lock();
+    read_counters();
+    if (counter_value[18] - base[18] != 1 || counter_value[19] - base[19] != 1) begin
+      fail($sformatf("round %0d: AM_LOCK_LOSS moved by %0d and ALIGN_LOSS by %0d after four spoiled markers on lane %0d",
+                     round, counter_value[18] - base[18], counter_value[19] - base[19], lane));
+    end
+
+    arm(instr);
+    id = trigger_frame(instr, 24, 0, frame_id);
+    frames_sent++;
+    settle();
+    if (outcome(id) == 1) good_rounds++;
+    expect_outcome(id, (bound_met || lane == latest) ? GOOD : (GOOD | NONE | KILLED),
+                   $sformatf("round %0d, lane %0d with skew %0d relocked last", round, lane, lane_skew[lane]));
+    instr++;
+  end
+
+  read_counters();
+  $display("tb: skew edge %s: %0d rounds, %0d with a good order, RX_PASS %0d, RX_FAIL %0d, LOOKUPS %0d, ALIGN_LOSS %0d",
+           mode_name(), rounds, good_rounds, counter_delta(1), counter_delta(2), counter_delta(43),
+           counter_delta(19));
+  if (bound_met) begin
+    if (counter_delta(1) != frames_sent || counter_delta(2) != 0) fail("frames lost or failed at the bound");
+    if (counter_delta(43) != frames_sent) fail("triggers not looked up at the bound");
+  end
+  finish_test();
 endtask

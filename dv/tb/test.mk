@@ -316,3 +316,15 @@ latency-sweep-40g: $(TB_DEPS)
 	result=0; $(MAKE) -k --no-print-directory $(addprefix latency-sweep-run-,$(LATENCY_SWEEP_RUNS)) > /dev/null 2>&1 \
 	  || result=1; python3 dv/tb/latency_sweep.py $(TB_BUILD)/latency-sweep-40g $(LATENCY_SWEEP_RUNS) || result=1; \
 	exit $$result
+
+# The deskew at the marker interval bound, one lane 32 blocks behind the others, each lane in turn
+# made the last to gain marker lock and new lane phases every round. AM_INTERVAL 72 is the smallest
+# that AM_INTERVAL + 1 > 40 + 32 admits, and 68 is below it, where only the rounds that leave the
+# latest lane last must give good orders.
+test-top-skew-edge-40g: $(TB_DEPS)
+	$(call tb_sim,skew-edge-40g,skew-edge,2,151,$(call sim_plusarg,AM_INTERVAL=72) $(call sim_plusarg,MAX_SKEW=1))
+	$(call tb_pcap,skew-edge-40g,25)
+
+test-top-skew-below-40g: $(TB_DEPS)
+	$(call tb_sim,skew-below-40g,skew-edge,2,152,$(call sim_plusarg,AM_INTERVAL=68) $(call sim_plusarg,MAX_SKEW=1))
+	$(call tb_pcap,skew-below-40g,6)
