@@ -249,10 +249,6 @@ latency-sweep-40g: $(TB_DEPS)
 # made the last to gain marker lock and new lane phases every round. AM_INTERVAL 72 is the smallest
 # that AM_INTERVAL + 1 > 40 + 32 admits, and 68 is below it, where only the rounds that leave the
 # latest lane last must give good orders.
-test-top-skew-edge-40g: $(TB_DEPS)
-	$(call tb_sim,skew-edge-40g,skew-edge,2,151,$(call sim_plusarg,AM_INTERVAL=72) $(call sim_plusarg,MAX_SKEW=1))
-	$(call tb_pcap,skew-edge-40g,25)
+$(eval $(call tb_test,skew-edge-40g,skew-edge,2,151,$(call sim_plusarg,AM_INTERVAL=72) $(call sim_plusarg,MAX_SKEW=1),25))
 
-test-top-skew-below-40g: $(TB_DEPS)
-	$(call tb_sim,skew-below-40g,skew-edge,2,152,$(call sim_plusarg,AM_INTERVAL=68) $(call sim_plusarg,MAX_SKEW=1))
-	$(call tb_pcap,skew-below-40g,6)
+$(eval $(call tb_test,skew-below-40g,skew-edge,2,152,$(call sim_plusarg,AM_INTERVAL=68) $(call sim_plusarg,MAX_SKEW=1),6))
