@@ -879,10 +879,14 @@ An attempt that began while the markers of one round were still arriving would s
 had already passed theirs one round late. So an attempt starts only when every lane, or no lane, has
 had a marker slot within its last 40 blocks. The block that gains marker lock counts as a slot here,
 and so does every block of a lane out of marker lock. Because 40 blocks is more than the skew, all
-four lanes then wait for markers of the same round. This needs ``AM_INTERVAL`` + 1 above 40 plus the
-skew, which holds for an interval of 127 or more. At smaller intervals it holds only for less skew,
-or when the lane that lags most is the last to gain marker lock. A FIFO that overflows during an
-attempt ends it, and ``ALIGN_LOSS`` counts that too.
+four lanes then wait for markers of the same round. When the lane that lags most gains marker
+lock last, the other lanes passed their markers fewer than 40 blocks earlier, so the attempt starts
+at once on the right round. When another lane is last, the lagging lane is ``AM_INTERVAL`` + 1
+minus the skew blocks past its own marker, and the attempt waits for its next marker only if that
+is 40 or more. This gives the bound of the ``AM_INTERVAL`` register in the interface document.
+Below it the lanes can align a round apart, and the round check cannot see this, because every
+lane marks the block after its own marker. A FIFO that overflows during an attempt ends it, and
+``ALIGN_LOSS`` counts that too.
 
 The link is up in 40GBASE-R when all four lanes hold block lock and marker lock and the lanes are
 aligned. When it goes down, an open frame is closed with an error as in the other modes. After

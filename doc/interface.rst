@@ -328,7 +328,9 @@ General registers
      - RW
      - [15:0] 40GBASE-R blocks between two markers on one lane. Reset 16383. The deskew can tell
        marker rounds apart only when ``AM_INTERVAL`` + 1 is above 40 plus the largest skew in
-       blocks, so 127 or more for 32 blocks of skew.
+       blocks, so an interval of 72 or more for 32 blocks of skew. The skew here counts the
+       blocks one lane has received ahead of another by the same cycle, so differences in the
+       lanes' phases and gaps add to it.
    * - 0x0034
      - ``AM_BIP_POS``
      - RW

@@ -64,6 +64,15 @@ Weaknesses
 * ``test-top-corner-40g`` checks two invalid headers in one read-out pair only by a ``SYNC_HDR``
   change of two, which does not show that they shared a beat. The cover point for it is reached
   in the noise tests.
+* Below the marker interval bound of the ``AM_INTERVAL`` register the deskew can align the lanes a
+  marker round apart, and nothing detects it until alignment is lost for another reason. The frames
+  then fail their FCS and their orders are killed. ``test-top-skew-below-40g`` at an interval of
+  68 with 32 blocks of skew sees this in 18 of its 24 relocks.
+* The lane models hold their lanes within about two blocks of each other by count, so ``MAX_SKEW``
+  or ``SKEW=32`` together with rx_valid gaps or ``LANE_STAGGER`` can put the latest lane up to 35
+  blocks behind, more than the 32 of the interface document. After a lane loses block lock its lock
+  search slips through a whole block and changes that lane's skew by one, which the lane model's
+  recorded skew does not follow.
 * The noise tests count an order as started before its verdict from the cycle its start block
   leaves, which can be later than the queue's start, so the counts are lower bounds.
 * Beats whose two slots carry different stamps arise only at some lane phases. The in-step latency

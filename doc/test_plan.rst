@@ -186,6 +186,10 @@ counters and the checks on every run below.
    * - ``test-top-host-10g``, ``-25g``, ``-40g``
      - Host frames with gaps, aborts, a broken ``tkeep``, frames at and over the cap and the
        enable bit, among orders, and the RX copy under random and full backpressure.
+   * - ``test-top-host-cap-10g``, ``-40g``
+     - ``HOST_TX_CAP`` written as 9,000 reads 2,048. Host frames of 5,000, 2,049, 2,048 and 300
+       bytes, of which the first two must be dropped and counted in ``HOST_OVER_CAP`` and the
+       others sent, with no buffer left stuck.
    * - ``test-top-reset-10g``, ``-25g``, ``-40g``
      - Reset in mid-traffic twice, a host frame cut by reset, and traffic afterwards.
    * - ``test-top-hitless-10g``, ``-25g``, ``-40g``
@@ -195,6 +199,8 @@ counters and the checks on every run below.
        message faults, frame faults, giants, short gaps), host frames and copy backpressure.
    * - ``test-top-modes-40g``
      - 10GBASE-R to 40GBASE-R and back with the datapath disabled, with orders after each change.
+   * - ``test-top-skew-edge-40g``, ``test-top-skew-below-40g``
+     - See 40GBASE-R below.
 
 Formal and netlist targets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -240,7 +246,8 @@ design review document.
 
 The 40GBASE-R cases run at the top level against lane models that skew, swap and disturb the four
 lanes, and a TX receiver that checks markers and BIP. Markers come every 256 blocks in most tests,
-every 128 in the latency tests and at the reset interval in ``test-top-smoke-amreset-40g``.
+every 128 in the latency tests, at the reset interval in ``test-top-smoke-amreset-40g``, and every
+72 and 68 blocks in the skew tests.
 
 .. list-table::
    :header-rows: 1
@@ -254,6 +261,10 @@ every 128 in the latency tests and at the reset interval in ``test-top-smoke-amr
        self-test (bit table in C), ``test-top-selftest-40g``, ``test-top-corner-40g``
    * - 32 blocks of skew on one lane, lane reorder, no block lost or duplicated
      - ``test-top-latency-40g``, every ``-40g`` test with random order and skew
+   * - Alignment at the smallest ``AM_INTERVAL`` for 32 blocks of skew (72), each lane in turn
+       the last to gain marker lock, and below it (68), where only a relock with the lagging lane
+       last must give good orders
+     - ``test-top-skew-edge-40g``, ``test-top-skew-below-40g``
    * - A marker arriving in the middle of a frame on one lane
      - ``test-top-corner-40g`` (long frames), ``test-top-noise-40g``
    * - Lock loss in the middle of a frame, then relock with a new skew
