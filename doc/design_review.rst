@@ -1,7 +1,8 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the requirements and the plan.
+The architecture was reviewed before design work by reviewers who had only the requirements and
+the architecture.
 They worked concrete cases through it and reported the faults they could show. Each row gives the
 failing case, its severity, the fix that is now in the specification, and the test or run that
 covers it. The results are those of the named make targets on the release 1.0 commit.
@@ -127,7 +128,7 @@ covers it. The results are those of the named make targets on the release 1.0 co
 Second review
 -------------
 
-A second reading of the plan against the requirements found five more cases.
+A second reading of the architecture against the requirements found five more cases.
 
 .. list-table::
    :header-rows: 1
@@ -187,7 +188,7 @@ Review of the 40GBASE-R changes
 -------------------------------
 
 Adding 40GBASE-R changed the beat format, the deskew, the transmit stream and the output stage, so
-the changed plan was reviewed again in the same way before the units were finished.
+the changed architecture was reviewed again in the same way before the units were finished.
 
 .. list-table::
    :header-rows: 1
