@@ -1,7 +1,7 @@
 Test plan
 =========
 
-The block is verified at three levels. The units whose corner cases are hard to reach from the
+The block is tested at three levels. The units whose corner cases are hard to reach from the
 ports have testbenches of their own, each with its own model: the lane lock, the marker lock, the
 decoder, the deskew with the marker lock, the parser with the feed framer, the FCS check with the
 verdict and the RX copy, the trigger table, the commit point with the output stage, and the TX
@@ -331,8 +331,8 @@ Line and branch coverage shows that the RTL ran, not that the tests reached the 
 and interface documents define. The cover points name those cases. Each one is a cover property
 on the port engine, placed in the coverage build of the top-level testbench, and ``make coverage``
 prints the hits of every point and fails when one is never hit. A point that no test reaches yet
-is excluded with a written reason in the point list next to the properties (see the README under
-``dv/coverage``), and the exclusion must be removed once a test reaches it, because a hit on an
+is excluded with a written reason in the point list next to the properties (see Verilator runs
+and coverage, under ``dv/coverage``), and the exclusion must be removed once a test reaches it, because a hit on an
 excluded point fails too.
 
 Most points look at the beat at the decoder output, at the top's counter events or at the ports.
