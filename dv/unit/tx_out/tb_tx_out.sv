@@ -27,6 +27,15 @@ module tb_tx_out;
     SPACE_RANDOM
   } spacing_e;
 
+  // where in a frame's take the mode is written
+  typedef enum int {
+    AT_FIRST,
+    AT_MIDDLE,
+    AT_BEFORE_TERM,
+    AT_TERM,
+    POINTS
+  } change_point_e;
+
   // block expected at the output, idles left out
   typedef struct {
     logic [BLOCK_W-1:0] block;
@@ -34,6 +43,7 @@ module tb_tx_out;
     bit last;
     bit order;
     logic [STAMP_W-1:0] stamp;
+    int unsigned idles;
   } expect_t;
 
   logic clk;
@@ -121,6 +131,11 @@ module tb_tx_out;
     return types[count];
   endfunction
 
+  // idles that follow a terminate before the next start
+  function automatic int unsigned idles_after(input logic [BLOCK_W-1:0] block);
+    return (block[SYNC_W+:8] inside {BT_T5, BT_T6, BT_T7}) ? 2 : 1;
+  endfunction
+
   function automatic logic [BLOCK_W-1:0] flip_bytes(input logic [BLOCK_W-1:0] block,
                                                     input logic [7:0] mask);
     logic [BLOCK_W-1:0] result;
@@ -198,6 +213,8 @@ module tb_tx_out;
   bit directed;
   spacing_e spacing;
   int unsigned directed_index;
+  bit mode_test;
+  af_mode_e request_mode;
 
   // framer model: the stream of blocks the framer would deliver, two slots at most per cycle
   af_txblk_t stream_q[$];
@@ -213,6 +230,14 @@ module tb_tx_out;
   int unsigned next_qidx;
   int unsigned stream_frame_blocks;
   frame_kind_e next_kind = F_FAST;
+
+  // mode test: one frame of set kind, length and verdict, and the count of its blocks taken
+  bit forced_frame;
+  int unsigned forced_length;
+  verdict_e forced_verdict;
+  int unsigned victim_index;
+  int unsigned victim_taken_q;
+  int unsigned taken_now;
 
   // verdict model per queue entry
   verdict_e entry_verdict[QUEUE_DEPTH];
@@ -245,6 +270,16 @@ module tb_tx_out;
     fast_data_next = (fast_delay_q == 0);
     fast_full_rate = (fast_delay_q == 0);
     frame_open = fast_start_q || fast_waiting_q || (stream_frame_blocks != 0);
+  end
+
+  // frame blocks taken in this cycle, a fast-path start block included
+  always_comb begin
+    taken_now = fast_start_q ? 1 : 0;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      if (slot_taken[slot] && (src_blk[slot].block != BLOCK_IDLE)) begin
+        taken_now++;
+      end
+    end
   end
 
   // one frame's stream blocks, L bytes before the FCS
@@ -438,7 +473,8 @@ module tb_tx_out;
                  "commit slot %0d: block %h, expected %h", slot, commit_blk[slot].block, want));
           end
           if (blk.start || (blk.block != BLOCK_IDLE) || blk.order) begin
-            expect_q.push_back('{want, blk.start, blk.last, blk.order, blk.stamp});
+            expect_q.push_back('{want, blk.start, blk.last, blk.order, blk.stamp,
+                                 blk.last ? idles_after(blk.block) : 0});
           end
           if (blk.block != BLOCK_IDLE) begin
             frame_blocks--;
@@ -468,7 +504,7 @@ module tb_tx_out;
 
       // fast-path start block, behind every block taken before it
       if (fast_start_q) begin
-        expect_q.push_back('{BLOCK_START, 1'b1, 1'b0, 1'b1, fire.stamp});
+        expect_q.push_back('{BLOCK_START, 1'b1, 1'b0, 1'b1, fire.stamp, 0});
         cov_fast++;
       end
 
@@ -491,6 +527,8 @@ module tb_tx_out;
         end
       end
 
+      victim_taken_q <= victim_taken_q + taken_now;
+
       // next frame
       if (gap_q != 0) begin
         gap_q <= gap_q - 1;
@@ -508,6 +546,11 @@ module tb_tx_out;
           length = 60 + (directed_index % 19);
           verdict = verdict_e'((directed_index / 3) % V_KINDS);
           next_kind = frame_kind_e'((directed_index + 1) % 3);
+        end else if (forced_frame) begin
+          length = forced_length;
+          verdict = forced_verdict;
+          next_kind = frame_kind_e'($urandom_range(2));
+          victim_taken_q <= 0;
         end else begin
           length = ($urandom_range(3) == 0) ? $urandom_range(300, 60) : $urandom_range(90, 60);
           verdict = verdict_e'($urandom_range(V_KINDS - 1));
@@ -526,7 +569,12 @@ module tb_tx_out;
           fire.stamp   <= stamp;
           fast_frame_q = blocks;
           fast_waiting_q <= 1'b1;
-          fast_delay_q   <= wide ? $urandom_range(2) : $urandom_range(1);
+          // 25GBASE-R requests can come in adjacent cycles, so the data follow the start at once
+          if (mode_test && !wide && (request_mode == MODE_25G)) begin
+            fast_delay_q <= 0;
+          end else begin
+            fast_delay_q <= wide ? $urandom_range(2) : $urandom_range(1);
+          end
         end else begin
           foreach (blocks[index]) begin
             stream_q.push_back(blocks[index]);
@@ -563,9 +611,13 @@ module tb_tx_out;
   bit ready_on;
   bit wide;
   int unsigned ready_wait_q;
+  logic [LANES-1:0] ready_random;
+  logic [LANES-1:0] ready_mode;
+
+  assign tx_ready = mode_test ? ready_mode : ready_random;
 
   always_ff @(posedge clk) begin
-    tx_ready <= '0;
+    ready_random <= '0;
     if (ready_on) begin
       if (ready_wait_q <= 1) begin
         int unsigned space;
@@ -574,7 +626,7 @@ module tb_tx_out;
           SPACE_THREE: space = 3;
           default:     space = $urandom_range(3, 2);
         endcase
-        tx_ready <= wide ? '1 : {3'($urandom), 1'b1};
+        ready_random <= wide ? '1 : {3'($urandom), 1'b1};
         ready_wait_q <= space;
         cov_spacing[space]++;
       end else begin
@@ -590,6 +642,17 @@ module tb_tx_out;
   int unsigned rounds;
   logic [LANES-1:0][7:0] bip_acc;
   bit reset_seen_q;
+  int unsigned idles_owed;
+  int unsigned idles_seen;
+
+  // mode written and not yet seen on the lanes
+  bit mode_pending;
+  bit pending_wide;
+  int unsigned mode_seen_cycle;
+  bit victim_left;
+  bit quiet_seen;
+  bit quiet_prev;
+  bit next_started_old;
 
   function automatic void check_block(input logic [BLOCK_W-1:0] plain, input int unsigned pos,
                                       ref bit order_start, ref logic [STAMP_W-1:0] start_stamp);
@@ -598,6 +661,7 @@ module tb_tx_out;
       if (in_frame) begin
         fail($sformatf("idle inside a frame at position %0d", pos));
       end
+      idles_seen++;
       return;
     end
     if (expect_q.size() == 0) begin
@@ -612,6 +676,12 @@ module tb_tx_out;
       if (in_frame) begin
         fail("second start inside a frame");
       end
+      if (mode_test && (idles_seen < idles_owed)) begin
+        fail($sformatf("%0d idles before a start, expected %0d", idles_seen, idles_owed));
+      end
+      if (mode_pending && victim_left) begin
+        next_started_old = 1'b1;
+      end
       in_frame = 1'b1;
       if (wide) begin
         cov_start_pos[pos]++;
@@ -624,6 +694,11 @@ module tb_tx_out;
     end
     if (want.last) begin
       in_frame = 1'b0;
+      idles_owed = want.idles;
+      idles_seen = 0;
+      if (mode_test && (frames_started > victim_index)) begin
+        victim_left = 1'b1;
+      end
     end
   endfunction
 
@@ -639,11 +714,42 @@ module tb_tx_out;
     if (!rst_n) begin
       descrambler = SCRAMBLER_SEED;
       in_frame = 1'b0;
+      idles_owed = 0;
+      idles_seen = 0;
     end else if (!reset_seen_q && (tx_valid != '0)) begin
       bit order_start;
       logic [STAMP_W-1:0] start_stamp;
       order_start = 1'b0;
       start_stamp = '0;
+
+      // A new 40GBASE-R mode shows as the first marker round, BIP3 zero. A new single-lane mode
+      // shows as the idle constant on lanes 1 to 3, so requests stay in step until then. The
+      // stage may have switched at any edge from the one before the last old answer, so the
+      // change is wrong only if a frame was in flight in every cycle since.
+      if (mode_pending) begin
+        bit taken;
+        taken = 1'b0;
+        if (tx_valid == '1) begin
+          if (pending_wide) begin
+            taken = (tx_block[0] == expected_marker(0, 8'h00));
+          end else begin
+            taken = (tx_block[1] == BLOCK_IDLE) && (tx_block[2] == BLOCK_IDLE)
+                && (tx_block[3] == BLOCK_IDLE);
+          end
+        end
+        if (taken) begin
+          if (in_frame || !quiet_seen) begin
+            fail($sformatf("new mode taken with a frame in flight since the last old answer %s",
+                           in_frame ? "and cut" : "and kept whole"));
+          end
+          wide = pending_wide;
+          rounds = 0;
+          mode_pending = 1'b0;
+          mode_seen_cycle = cycle;
+        end else begin
+          quiet_seen = quiet_prev;
+        end
+      end
       if (!wide) begin
         for (int unsigned lane = 1; lane < LANES; lane++) begin
           if (tx_valid[lane] && (tx_block[lane] != BLOCK_IDLE)) begin
@@ -686,11 +792,53 @@ module tb_tx_out;
     end else if (lat_valid) begin
       fail("latency capture without a lane answer");
     end
+
+    // cycles that leave no frame block in the transmit side
+    if (mode_pending) begin
+      bit quiet_now;
+      quiet_now = !frame_open && (expect_q.size() == 0) && !in_frame;
+      quiet_seen |= quiet_now;
+      quiet_prev = quiet_now;
+    end
   end
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
       cycle <= cycle + 1;
+    end
+  end
+
+  // mode test requests
+  bit new_requests;
+  int unsigned request_gap;
+  int unsigned request_since;
+
+  function automatic bit victim_started();
+    return frames_started > victim_index;
+  endfunction
+
+  // Requests are set at the falling edge, after the lanes of the previous cycle were checked, so
+  // the old mode's requests end with the answer that carries the frame's last block. They stay
+  // in step while the lanes run 40GBASE-R, the one pattern that both modes allow.
+  always @(negedge clk) begin
+    if (mode_test) begin
+      int unsigned least;
+      if (mode_pending && !new_requests && victim_left) begin
+        request_mode = cfg.mode;
+      end
+      least = ((request_mode == MODE_25G) && !wide) ? 1 : 2;
+      ready_mode = '0;
+      if (ready_on && (request_since >= least) && (request_since >= request_gap)) begin
+        ready_mode = ((request_mode == MODE_40G) || wide) ? '1 : {3'($urandom), 1'b1};
+        if (least == 1) begin
+          request_gap = ($urandom_range(3) == 0) ? 2 : 1;
+        end else begin
+          request_gap = $urandom_range(3, 2);
+        end
+        request_since = 1;
+      end else begin
+        request_since++;
+      end
     end
   end
 
@@ -715,13 +863,127 @@ module tb_tx_out;
 
   // the output stage takes the new mode only while quiet, so requests pause around the change
   task automatic enter_mode(input af_mode_e mode);
-    ready_on = 1'b0;
-    repeat (6) @(posedge clk);
-    cfg.mode = mode;
-    repeat (4) @(posedge clk);
-    wide = (mode == MODE_40G);
-    rounds = 0;
-    ready_on = 1'b1;
+    request_mode = mode;
+    if (mode != cfg.mode) begin
+      ready_on = 1'b0;
+      repeat (6) @(posedge clk);
+      cfg.mode = mode;
+      repeat (4) @(posedge clk);
+      wide = (mode == MODE_40G);
+      rounds = 0;
+      ready_on = 1'b1;
+    end
+  endtask
+
+  // mode test case: a frame in flight sees the mode written once its first, middle, last but one
+  // or last block has been taken, with requests of the old mode until it has left or of the new
+  // mode from the write, and with the next frame held back or handed over at once
+  localparam int unsigned MODE_WAIT_CYCLES = 2000;
+  localparam int unsigned CASE_LENGTHS[6] = '{60, 64, 67, 100, 131, 256};
+  int unsigned mode_cases;
+  int unsigned behind_old;
+  int unsigned behind_new;
+
+  task automatic change_mode_case(input af_mode_e from_mode, input af_mode_e to_mode,
+                                  input change_point_e point, input frame_kind_e kind,
+                                  input bit new_style, input int unsigned lag, input bit behind);
+    bit next_old;
+    string lag_note;
+    string behind_note;
+    int unsigned length;
+    int unsigned total;
+    int unsigned target;
+    int unsigned taken;
+    int unsigned waited;
+    int unsigned change_cycle;
+    length = CASE_LENGTHS[mode_cases%6];
+    total = 2 + (length + 4) / 8;
+    case (point)
+      AT_FIRST:       target = 1;
+      AT_MIDDLE:      target = total / 2;
+      AT_BEFORE_TERM: target = total - 1;
+      default:        target = total;
+    endcase
+    enter_mode(from_mode);
+    run_frames(2, SPACE_RANDOM);
+
+    // frame in flight
+    @(negedge clk);
+    new_requests = new_style;
+    victim_left = 1'b0;
+    next_started_old = 1'b0;
+    victim_index = frames_started;
+    next_kind = kind;
+    forced_frame = 1'b1;
+    forced_length = length;
+    forced_verdict = verdict_e'(mode_cases % V_KINDS);
+    frames_wanted = frames_started + 1;
+    generate_on = 1'b1;
+    waited = 0;
+    while (!victim_started() || (victim_taken_q + taken_now < target)) begin
+      @(negedge clk);
+      if (victim_started()) begin
+        generate_on  = 1'b0;
+        forced_frame = 1'b0;
+      end
+      waited++;
+      if (waited > MAX_PENDING_CYCLES) begin
+        $fatal(1, "tb_tx_out: FAIL, frame never reached block %0d of %0d", target, total);
+      end
+    end
+    generate_on  = 1'b0;
+    forced_frame = 1'b0;
+
+    // mode write, in the cycle of the take or one later
+    taken = victim_taken_q + taken_now;
+    repeat (lag) @(negedge clk);
+    cfg.mode = to_mode;
+    pending_wide = (to_mode == MODE_40G);
+    quiet_seen = 1'b0;
+    quiet_prev = 1'b0;
+    mode_pending = 1'b1;
+    if (new_style) begin
+      request_mode = to_mode;
+    end
+    change_cycle = cycle;
+
+    // The specification gives no delay from a quiet stage to the new mode, so the next frame
+    // waits until the lanes show it, and only a stage that never takes it fails. A frame handed
+    // over before the stage was quiet may go in either mode and is checked whole in the one seen.
+    if (behind) begin
+      frames_wanted = frames_started + 1;
+      generate_on = 1'b1;
+    end
+    waited = 0;
+    while (mode_pending) begin
+      @(negedge clk);
+      if (frames_started >= frames_wanted) begin
+        generate_on = 1'b0;
+      end
+      waited++;
+      if (waited > MODE_WAIT_CYCLES) begin
+        $fatal(1, "tb_tx_out: FAIL, mode %0d never taken", to_mode);
+      end
+    end
+    request_mode = to_mode;
+    next_old = behind && next_started_old;
+    if (behind) begin
+      if (next_old) begin
+        behind_old++;
+      end else begin
+        behind_new++;
+      end
+    end
+    lag_note = (lag != 0) ? " plus a cycle" : "";
+    behind_note = !behind ? "" : next_old ? ", next frame in the old mode"
+        : ", next frame in the new mode";
+    $display("tb_tx_out: %s to %s, %s %s at %0d of %0d blocks%s, %s requests, seen after %0d cycles%s",
+             from_mode.name(), to_mode.name(), kind.name(), point.name(), taken, total, lag_note,
+             new_style ? "new" : "old", mode_seen_cycle - change_cycle, behind_note);
+
+    // the first frames after the change
+    run_frames(3, SPACE_RANDOM);
+    mode_cases++;
   endtask
 
   task automatic reset_check();
@@ -743,6 +1005,14 @@ module tb_tx_out;
       random_frames = 400;
     end
     directed = (test_name == "directed");
+    mode_test = 1'b0;
+    mode_cases = 0;
+    behind_old = 0;
+    behind_new = 0;
+    mode_pending = 1'b0;
+    request_mode = MODE_10G;
+    request_gap = 2;
+    request_since = 2;
     directed_index = 0;
     frames_started = 0;
     frames_wanted = 0;
@@ -770,13 +1040,38 @@ module tb_tx_out;
     end else if (test_name == "random-2") begin
       cfg.am.interval = 16'd20;
       cfg.am.bip_pos  = 3'd5;
+    end else if (test_name == "mode-change") begin
+      mode_test = 1'b1;
+      cfg.am.interval = 16'd4;
+      cfg.am.bip_pos = 3'd1;
     end else if (!directed) begin
       $fatal(1, "tb_tx_out: FAIL, unknown test %s", test_name);
     end
 
     reset_check();
 
-    if (directed) begin
+    if (mode_test) begin
+      af_mode_e from_modes[4] = '{MODE_10G, MODE_25G, MODE_40G, MODE_40G};
+      af_mode_e to_modes[4] = '{MODE_40G, MODE_40G, MODE_10G, MODE_25G};
+      for (int unsigned change = 0; change < 4; change++) begin
+        for (int unsigned point = 0; point < POINTS; point++) begin
+          for (int unsigned kind = 0; kind < 3; kind++) begin
+            for (int unsigned style = 0; style < 2; style++) begin
+              change_mode_case(from_modes[change], to_modes[change], change_point_e'(point),
+                               frame_kind_e'(kind), style[0], (mode_cases / 2) % 2, 1'b0);
+            end
+          end
+        end
+        for (int unsigned point = AT_BEFORE_TERM; point < POINTS; point++) begin
+          for (int unsigned kind = 0; kind < 3; kind++) begin
+            for (int unsigned style = 0; style < 2; style++) begin
+              change_mode_case(from_modes[change], to_modes[change], change_point_e'(point),
+                               frame_kind_e'(kind), style[0], (mode_cases / 2) % 2, 1'b1);
+            end
+          end
+        end
+      end
+    end else if (directed) begin
       // every length from 60 to 78 with every frame kind and verdict, single lane then 40GBASE-R
       run_frames(95, SPACE_RANDOM);
       enter_mode(MODE_40G);
@@ -808,25 +1103,33 @@ module tb_tx_out;
     $display("tb_tx_out: rounds at spacing 2 %0d, at spacing 3 %0d", cov_spacing[2],
              cov_spacing[3]);
 
-    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      for (int unsigned kind = 0; kind < V_KINDS; kind++) begin
-        if (cov_commit[slot][kind] == 0) begin
-          fail($sformatf("no commit block in slot %0d with verdict kind %0d", slot, kind));
+    if (mode_test) begin
+      $display("tb_tx_out: %0d mode changes with a frame in flight, next frame behind in the old mode %0d, in the new mode %0d",
+               mode_cases, behind_old, behind_new);
+      if (mode_cases != 4 * (POINTS + 2) * 3 * 2) begin
+        fail("a mode change case was not run");
+      end
+    end else begin
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        for (int unsigned kind = 0; kind < V_KINDS; kind++) begin
+          if (cov_commit[slot][kind] == 0) begin
+            fail($sformatf("no commit block in slot %0d with verdict kind %0d", slot, kind));
+          end
+        end
+        if (cov_term_slot[slot] == 0) begin
+          fail($sformatf("no terminate in slot %0d", slot));
         end
       end
-      if (cov_term_slot[slot] == 0) begin
-        fail($sformatf("no terminate in slot %0d", slot));
+      for (int unsigned pos = 0; pos < LANES; pos++) begin
+        if (cov_start_pos[pos] == 0) begin
+          fail($sformatf("no 40GBASE-R start at position %0d", pos));
+        end
       end
-    end
-    for (int unsigned pos = 0; pos < LANES; pos++) begin
-      if (cov_start_pos[pos] == 0) begin
-        fail($sformatf("no 40GBASE-R start at position %0d", pos));
+      if ((cov_fcs_whole == 0) || (cov_fcs_slots == 0) || (cov_fcs_cycles == 0)
+          || (cov_commit_term == 0) || (cov_markers < 4) || (cov_fast == 0)
+          || (cov_spacing[2] == 0) || (cov_spacing[3] == 0)) begin
+        fail("a case was never reached");
       end
-    end
-    if ((cov_fcs_whole == 0) || (cov_fcs_slots == 0) || (cov_fcs_cycles == 0)
-        || (cov_commit_term == 0) || (cov_markers < 4) || (cov_fast == 0)
-        || (cov_spacing[2] == 0) || (cov_spacing[3] == 0)) begin
-      fail("a case was never reached");
     end
     if (expect_q.size() != 0) begin
       fail($sformatf("%0d blocks never left", expect_q.size()));

@@ -24,6 +24,11 @@ test-txout-random-1: $(TXOUT_BUILD)/tb.f
 test-txout-random-2: $(TXOUT_BUILD)/tb.f
 	$(call txout_run,random-2,$(shell expr $(TXOUT_SEED) + 2),$(call sim_plusarg,test=random-2) $(call sim_plusarg,frames=2000))
 
+# mode written with a frame in the output stage or its stream
+.PHONY: test-txout-mode-change
+test-txout-mode-change: $(TXOUT_BUILD)/tb.f
+	$(call txout_run,mode-change,$(shell expr $(TXOUT_SEED) + 3),$(call sim_plusarg,test=mode-change))
+
 # every TX output test
 .PHONY: test-txout
-test-txout: test-txout-directed test-txout-random-1 test-txout-random-2
+test-txout: test-txout-directed test-txout-random-1 test-txout-random-2 test-txout-mode-change
