@@ -276,8 +276,11 @@ the changed architecture was reviewed again in the same way before the units wer
      - Medium
      - The output stage takes a new mode only with nothing in its stream, FIFO or lane
        registers, and an assertion checks it.
-     - ``test-top-modes-40g`` (orders before and after each change).
-     - Pass, but the case is not built, because every change is made with the transmit side idle.
+     - ``test-top-modes-40g`` (orders before and after each change, transmit side idle) and
+       ``test-txout-mode-change`` (144 mode writes with a frame in the output stage or its
+       stream, in four directions, at four points of the frame, with either mode's requests).
+     - Both pass. Every frame in flight left whole in the mode it started in, and the frames after
+       the change were whole in the new mode.
    * - 26
      - A deferred 40GBASE-R order that started from the kept pre-read lines took its UDP checksum
        sum at the fire but ``TD_SEQ`` at its start, so a ``TD_SEQ`` write in between sent a wrong

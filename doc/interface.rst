@@ -226,7 +226,10 @@ fields of that write take effect. A ``MODE`` value of 3 is ignored and flagged i
 
 The transmit side takes a new ``MODE`` only when no frame is in its block stream, its 40GBASE-R
 block FIFO or its lane registers, so a frame already on the wire finishes in the mode it started
-in. Lane 0 keeps its block lock across a mode change. Lanes 1 to 3 search for lock only in
+in. No register shows when the change has taken place, and a frame handed to the transmit side
+before then can still leave in the old mode, so software keeps ``ENABLE`` low after a ``MODE``
+write until the longest frame can have left (about 1.7 us at 10GBASE-R for a host frame at the
+largest cap). Lane 0 keeps its block lock across a mode change. Lanes 1 to 3 search for lock only in
 40GBASE-R, so they start afresh on entering it, and leaving it drops their block lock and marker
 lock without counting in ``LOCK_LOSS`` or ``AM_LOCK_LOSS``.
 

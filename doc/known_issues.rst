@@ -73,6 +73,10 @@ Weaknesses
   blocks behind, more than the 32 of the interface document. After a lane loses block lock its lock
   search slips through a whole block and changes that lane's skew by one, which the lane model's
   recorded skew does not follow.
+* The interface document does not say when the transmit side takes a new ``MODE`` once it is
+  quiet, and software cannot see the change. In ``test-txout-mode-change`` a frame handed to the
+  output stage right behind the one in flight went out whole in the old mode in 47 or 48 of 48
+  cases per seed, which is why software must keep ``ENABLE`` low for a while after the write.
 * The noise tests count an order as started before its verdict from the cycle its start block
   leaves, which can be later than the queue's start, so the counts are lower bounds.
 * Beats whose two slots carry different stamps arise only at some lane phases. The in-step latency

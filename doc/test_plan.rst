@@ -121,6 +121,12 @@ Unit tests
      - ``af_tx_commit`` and ``af_tx_lanes`` between a framer and verdict model and a descrambling
        checker: every length from 60 to 78 with every frame kind and verdict in one lane and in
        40GBASE-R, then random frames at 10G and 25G and in 40GBASE-R with marker rounds and BIP.
+   * - ``test-txout-mode-change``
+     - The same bench writes the mode while a frame is in flight and checks that the frame leaves
+       whole in its own mode, that the new mode appears only after a cycle with no frame block in
+       the transmit side, that the next frames are whole in it, and the idle gap after every
+       terminate. The specification gives no delay from a quiet stage to the new mode, so the test
+       waits for the lanes to show it.
    * - ``test-txframer-late``
      - ``af_tx_framer`` with deferred 40GBASE-R orders that start from the kept lines (see
        40GBASE-R below).
@@ -281,6 +287,10 @@ every 128 in the latency tests, at the reset interval in ``test-top-smoke-amrese
      - ``test-top-boundary-40g``, ``test-top-corner-40g``, ``test-top-b2b-40g``
    * - Mode changes 10GBASE-R to 40GBASE-R and back
      - ``test-top-modes-40g``
+   * - A mode write with a frame in the output stage, its FIFO or its stream (10GBASE-R and
+       25GBASE-R to 40GBASE-R and back, at the first, middle, last but one and last block, fast,
+       queued and host frames, with either mode's requests)
+     - ``test-txout-mode-change``
    * - Latency registers exact for triggers that complete in either slot of a beat whose slots
        carry different stamps
      - The second runs of ``test-top-latency-40g`` and ``-latency-fast-40g``
