@@ -1,8 +1,8 @@
 #!/usr/bin/env bash
-# Proves a mutant equivalent to the original by elaborating the mutated module from both trees
-# with Yosys and comparing the optimized netlists, which must be identical.
-# Usage: equiv.sh ORIGINAL_ROOT MUTANT_ROOT FILE
+# Netlist comparison of a mutated module with the original
 set -u
+
+# usage: equiv.sh ORIGINAL_ROOT MUTANT_ROOT FILE
 original=$1
 mutant=$2
 file=$3

@@ -1,8 +1,9 @@
 #!/usr/bin/env bash
-# Applies each mutant of one unit to a copy of the tree and runs its test, which must fail.
-# Usage: run.sh UNIT. A mutant whose copy does not build counts as an error, never as killed,
-# and so does a test that stops on a wall-clock time-out rather than its own cycle watchdog.
+# Mutants of one unit, each against its test
 set -u
+
+# A copy that does not build, or a run stopped by the wall clock rather than the cycle watchdog,
+# is an error and never a kill.
 unit=$1
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table="$root/dv/mutants/mutants.tsv"
