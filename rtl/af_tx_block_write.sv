@@ -140,7 +140,7 @@ module af_tx_block_write
 
   // In 10GBASE-R and 25GBASE-R the tail is held two more cycles, three after the last line. The
   // queue's start and cancel decisions follow the cycle the framer becomes free, and those modes
-  // keep the timing the design document gives for them.
+  // keep the timing that the design document gives for them (Orders, Queue and start rule).
   logic [1:0] crc_wait_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
