@@ -1,10 +1,10 @@
-// Feed framer: packet header, sequence tracking, message template match and field extraction
-//
-// The walk gives each message's start, length and matching template in the beat that holds its
-// type byte. We register the field positions there, so the fields are gathered from the
-// previous beat, the current beat and the bytes held so far, and the lookup leaves in the beat
-// that holds the last field byte. A feed frame's header is kept per frame ID until its verdict,
-// and only a pass moves the channel's expected sequence number.
+// The feed framer checks the packet header of each feed frame, tracks the sequence number of every
+// channel and turns each matched message into a trigger table lookup. The walk gives a message's
+// start, length and template in the beat that holds its type byte, and we register the field
+// positions there, so each field byte is taken from the previous beat, the current beat or the
+// bytes held so far, and the lookup leaves in the beat that holds the last field byte. A frame's
+// header is kept per frame ID until its verdict, and only a pass moves its channel's expected
+// sequence number.
 module af_feed_framer
   import af_pkg::*;
 #(
@@ -26,16 +26,36 @@ module af_feed_framer
     output af_events_t                          events_second
 );
 
+  // beat sizes
+  localparam int unsigned BLOCK_BYTES = PAYLOAD_W / 8;
   localparam int unsigned IDX_W = $clog2(BEAT_BYTES);
-  localparam int unsigned SLOTS_W = BEAT_BYTES / 8;
+  localparam int unsigned BLOCK_IDX_W = $clog2(BLOCK_BYTES);
+  localparam int unsigned SLOT_W = IDX_W - BLOCK_IDX_W;
   localparam int unsigned CHAN_W = $clog2(NUM_CHANNELS);
+
+  // packet header layout
   localparam int unsigned FEED_HDR = 8;
+  localparam int unsigned HDR_CHANNEL = 0;
+  localparam int unsigned HDR_COUNT = 2;
+  localparam int unsigned HDR_SEQ = 4;
+  localparam int unsigned COUNT_BYTES = 2;
+  localparam int unsigned SEQ_BYTES = 4;
+  localparam int unsigned SEQ_W = 8 * SEQ_BYTES;
+
+  // message fields
   localparam int unsigned INSTR_BYTES = 4;
   localparam int unsigned PRICE_BYTES = 8;
   localparam int unsigned QTY_BYTES = 4;
-  localparam int unsigned OFF_W = 9;
+  localparam int unsigned TMPL_OFF_W = 8;
+  localparam int unsigned OFF_W = TMPL_OFF_W + 1;
 
   typedef logic [LEN_W-1:0] len_t;
+
+  typedef struct packed {
+    logic [BEAT_BYTES-1:0][7:0] data;
+    logic [BEAT_BYTES-1:0] keep;
+    len_t offset;
+  } beat_bytes_t;
 
   function automatic logic byte_here(input len_t position, input len_t offset,
                                      input logic [BEAT_BYTES-1:0] keep_bits);
@@ -51,12 +71,24 @@ module af_feed_framer
     return data[index];
   endfunction
 
+  // current and previous beat
+  logic prev_valid_q;
+  logic [BEAT_BYTES-1:0][7:0] prev_data_q;
+  logic [BEAT_BYTES-1:0] prev_keep_q;
+  len_t prev_offset_q;
+  beat_bytes_t current_beat;
+  beat_bytes_t previous_beat;
+
+  assign current_beat  = '{data: walk.data, keep: walk.keep, offset: walk.offset};
+  assign previous_beat = '{data: prev_data_q, keep: prev_keep_q, offset: prev_offset_q};
+
   // packet header
   logic [FEED_HDR-1:0][7:0] hdr_q;
   logic hdr_flagged_q;
   logic chan_known_q;
   logic [FEED_HDR-1:0][7:0] hdr;
   logic chan_known;
+  logic chan_ok;
   logic hdr_ok;
   logic hdr_bad;
   logic hdr_done;
@@ -66,27 +98,22 @@ module af_feed_framer
       hdr[c] = byte_here(len_t'(c), walk.offset, walk.keep) ?
           byte_at(len_t'(c), walk.offset, walk.data) : hdr_q[c];
     end
-    chan_known = byte_here('0, walk.offset, walk.keep) || (chan_known_q && !walk.sof);
-    hdr_ok = walk.valid && walk.feed && (walk.pay_len >= len_t'(FEED_HDR)) && chan_known
-           && (hdr[0] < 8'(NUM_CHANNELS));
+    chan_known = byte_here(len_t'(HDR_CHANNEL), walk.offset, walk.keep) ||
+        (chan_known_q && !walk.sof);
+    chan_ok = hdr[HDR_CHANNEL] < 8'(NUM_CHANNELS);
+    hdr_ok = walk.valid && walk.feed && (walk.pay_len >= len_t'(FEED_HDR)) && chan_known && chan_ok;
     hdr_bad = walk.valid && walk.feed && !(hdr_flagged_q && !walk.sof)
-            && ((walk.pay_len < len_t'(FEED_HDR)) || (chan_known && (hdr[0] >= 8'(NUM_CHANNELS))));
+            && ((walk.pay_len < len_t'(FEED_HDR)) || (chan_known && !chan_ok));
     hdr_done = hdr_ok && byte_here(len_t'(FEED_HDR - 1), walk.offset, walk.keep);
   end
 
-  // message template match
+  // template ends
   logic [NUM_MSG_TMPL-1:0][OFF_W-1:0] tmpl_end;
   logic [NUM_MSG_TMPL-1:0][OFF_W-1:0] tmpl_end_q;
   logic [NUM_MSG_TMPL-1:0][OFF_W-1:0] tmpl_last_q;
-  logic [NUM_MSG_TMPL-1:0][7:0] tmpl_instr_q;
-  logic [NUM_MSG_TMPL-1:0][7:0] tmpl_price_q;
-  logic [NUM_MSG_TMPL-1:0][7:0] tmpl_qty_q;
-  logic new_pend;
-  len_t new_instr;
-  len_t new_price;
-  len_t new_qty;
-  len_t new_last;
-  logic overrun;
+  logic [NUM_MSG_TMPL-1:0][TMPL_OFF_W-1:0] tmpl_instr_q;
+  logic [NUM_MSG_TMPL-1:0][TMPL_OFF_W-1:0] tmpl_price_q;
+  logic [NUM_MSG_TMPL-1:0][TMPL_OFF_W-1:0] tmpl_qty_q;
 
   always_comb begin
     for (int m = 0; m < int'(NUM_MSG_TMPL); m++) begin
@@ -120,8 +147,15 @@ module af_feed_framer
     end
   end
 
-  // The walk has already matched the type byte with the templates, so the pick comes straight
-  // from a register and each template's fit is checked beside it.
+  // template fit and pick
+  logic [SLOTS-1:0] overrun_at;
+  logic overrun;
+  logic new_pend;
+  len_t new_instr;
+  len_t new_price;
+  len_t new_qty;
+  len_t new_last;
+
   always_comb begin
     new_pend  = 1'b0;
     new_instr = '0;
@@ -129,23 +163,25 @@ module af_feed_framer
     new_qty   = '0;
     new_last  = '0;
     overrun   = 1'b0;
-    for (int slot = 0; slot < int'(SLOTS_W); slot++) begin
+    for (int slot = 0; slot < int'(SLOTS); slot++) begin
       logic [NUM_MSG_TMPL-1:0] pick;
       logic [NUM_MSG_TMPL-1:0] fits;
       logic taken;
-      logic [7:0] instr_off;
-      logic [7:0] price_off;
-      logic [7:0] qty_off;
+      logic [TMPL_OFF_W-1:0] instr_off;
+      logic [TMPL_OFF_W-1:0] price_off;
+      logic [TMPL_OFF_W-1:0] qty_off;
       logic [OFF_W-1:0] last_off;
       pick  = walk.msg_pick[slot];
       taken = pick != '0;
       for (int m = 0; m < int'(NUM_MSG_TMPL); m++) begin
         fits[m] = len_t'(tmpl_end_q[m]) <= walk.msg_len[slot];
       end
+      overrun_at[slot] = walk.msg_valid[slot] && taken && ((pick & fits) == '0);
+
       instr_off = '0;
       price_off = '0;
-      qty_off   = '0;
-      last_off  = '0;
+      qty_off = '0;
+      last_off = '0;
       for (int m = 0; m < int'(NUM_MSG_TMPL); m++) begin
         if (pick[m]) begin
           instr_off = instr_off | tmpl_instr_q[m];
@@ -174,10 +210,6 @@ module af_feed_framer
   len_t price_pos_q;
   len_t qty_pos_q;
   len_t last_pos_q;
-  logic prev_valid_q;
-  logic [BEAT_BYTES-1:0][7:0] prev_data_q;
-  logic [BEAT_BYTES-1:0] prev_keep_q;
-  len_t prev_offset_q;
   logic [INSTR_BYTES-1:0][7:0] instr_q;
   logic [PRICE_BYTES-1:0][7:0] price_q;
   logic [QTY_BYTES-1:0][7:0] qty_q;
@@ -185,79 +217,49 @@ module af_feed_framer
   logic [PRICE_BYTES-1:0][7:0] price;
   logic [QTY_BYTES-1:0][7:0] qty;
 
-  function automatic logic [7:0] gather(
-      input len_t position, input logic [7:0] held, input len_t offset,
-      input logic [BEAT_BYTES-1:0][7:0] data, input logic [BEAT_BYTES-1:0] keep,
-      input logic prev_valid, input logic [BEAT_BYTES-1:0][7:0] prev_data,
-      input logic [BEAT_BYTES-1:0] prev_keep, input len_t prev_offset);
-    if (byte_here(position, offset, keep)) begin
-      return byte_at(position, offset, data);
-    end else if (prev_valid && byte_here(position, prev_offset, prev_keep)) begin
-      return byte_at(position, prev_offset, prev_data);
+  function automatic logic [7:0] gather(input len_t position, input logic [7:0] held,
+                                        input beat_bytes_t current, input logic prev_valid,
+                                        input beat_bytes_t previous);
+    if (byte_here(position, current.offset, current.keep)) begin
+      return byte_at(position, current.offset, current.data);
+    end else if (prev_valid && byte_here(position, previous.offset, previous.keep)) begin
+      return byte_at(position, previous.offset, previous.data);
     end
     return held;
   endfunction
 
   always_comb begin
     for (int j = 0; j < int'(INSTR_BYTES); j++) begin
-      instr[j] = gather(
-        instr_pos_q + len_t'(j),
-        instr_q[j],
-        walk.offset,
-        walk.data,
-        walk.keep,
-        prev_valid_q,
-        prev_data_q,
-        prev_keep_q,
-        prev_offset_q
-      );
+      instr[j] =
+          gather(instr_pos_q + len_t'(j), instr_q[j], current_beat, prev_valid_q, previous_beat);
     end
     for (int j = 0; j < int'(PRICE_BYTES); j++) begin
-      price[j] = gather(
-        price_pos_q + len_t'(j),
-        price_q[j],
-        walk.offset,
-        walk.data,
-        walk.keep,
-        prev_valid_q,
-        prev_data_q,
-        prev_keep_q,
-        prev_offset_q
-      );
+      price[j] =
+          gather(price_pos_q + len_t'(j), price_q[j], current_beat, prev_valid_q, previous_beat);
     end
     for (int j = 0; j < int'(QTY_BYTES); j++) begin
-      qty[j] = gather(
-        qty_pos_q + len_t'(j),
-        qty_q[j],
-        walk.offset,
-        walk.data,
-        walk.keep,
-        prev_valid_q,
-        prev_data_q,
-        prev_keep_q,
-        prev_offset_q
-      );
+      qty[j] = gather(qty_pos_q + len_t'(j), qty_q[j], current_beat, prev_valid_q, previous_beat);
     end
   end
 
   // lookup
   logic fire_lookup;
   logic [31:0] instr_word;
-  logic [IDX_W-1:0] last_index;
+  logic [SLOT_W-1:0] last_slot;
 
   always_comb begin
     fire_lookup = pend_q && !walk.sof && hdr_ok && byte_here(last_pos_q, walk.offset, walk.keep);
     instr_word = 32'(instr);
+    last_slot = SLOT_W'((last_pos_q - walk.offset) >> BLOCK_IDX_W);
     lookup = '0;
     lookup.valid = fire_lookup;
     lookup.fid = walk.fid;
-    lookup.set = instr_word[9:0] ^ instr_word[19:10] ^ instr_word[29:20]
-               ^ {8'd0, instr_word[31:30]};
+    lookup.set = instr_word[SET_W-1:0] ^ instr_word[2*SET_W-1:SET_W]
+               ^ instr_word[3*SET_W-1:2*SET_W] ^ SET_W'(instr_word[31:3*SET_W]);
     lookup.instr = instr_word;
     lookup.price = signed'(64'(price));
     lookup.qty = 32'(qty);
-    last_index = IDX_W'(last_pos_q - walk.offset);
-    lookup.stamp = walk.stamp[last_index[IDX_W-1]];
+    lookup.stamp = walk.stamp[last_slot];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -300,33 +302,34 @@ module af_feed_framer
     end
   end
 
-  // sequence state
+  // frame headers by ID and channel state
   logic [NUM_FIDS-1:0] held_valid_q;
   logic [NUM_FIDS-1:0][CHAN_W-1:0] held_chan_q;
-  logic [NUM_FIDS-1:0][31:0] held_seq_q;
-  logic [NUM_FIDS-1:0][31:0] held_next_q;
-  logic [NUM_CHANNELS-1:0][31:0] expected_q;
+  logic [NUM_FIDS-1:0][SEQ_W-1:0] held_seq_q;
+  logic [NUM_FIDS-1:0][SEQ_W-1:0] held_next_q;
+  logic [NUM_CHANNELS-1:0][SEQ_W-1:0] expected_q;
   logic [NUM_CHANNELS-1:0] known_q;
 
   logic next_pend_q;
   logic [FID_W-1:0] next_fid_q;
-  logic [31:0] next_sum;
+  logic [SEQ_W-1:0] next_sum;
 
+  // pass and commit
   logic pass;
-  logic [31:0] pass_next;
+  logic [SEQ_W-1:0] pass_next;
   logic [CHAN_W-1:0] pass_chan;
-  logic [31:0] pass_expected;
+  logic [SEQ_W-1:0] pass_expected;
   logic pass_q;
   logic [CHAN_W-1:0] pass_chan_q;
-  logic [31:0] pass_seq_q;
-  logic [31:0] pass_next_q;
-  logic [31:0] pass_expected_q;
+  logic [SEQ_W-1:0] pass_seq_q;
+  logic [SEQ_W-1:0] pass_next_q;
+  logic [SEQ_W-1:0] pass_expected_q;
 
   logic commit;
   logic [CHAN_W-1:0] commit_chan;
-  logic [31:0] commit_expected;
-  logic [31:0] seq_diff;
-  logic [31:0] next_diff;
+  logic [SEQ_W-1:0] commit_expected;
+  logic [SEQ_W-1:0] seq_diff;
+  logic [SEQ_W-1:0] next_diff;
   logic seq_gap;
   logic seq_dup;
   logic seq_advance;
@@ -334,7 +337,7 @@ module af_feed_framer
   // The sequence number after the frame is added from the held header in the cycle after the
   // header completes, and a pass in that cycle takes the sum directly.
   always_comb begin
-    next_sum  = {hdr_q[7], hdr_q[6], hdr_q[5], hdr_q[4]} + 32'({hdr_q[3], hdr_q[2]});
+    next_sum  = SEQ_W'(hdr_q[HDR_SEQ+:SEQ_BYTES]) + SEQ_W'(hdr_q[HDR_COUNT+:COUNT_BYTES]);
     pass      = vbc.valid && vbc.pass && held_valid_q[vbc.fid] && !cnt_clear;
     pass_next = (next_pend_q && (next_fid_q == vbc.fid)) ? next_sum : held_next_q[vbc.fid];
   end
@@ -368,15 +371,16 @@ module af_feed_framer
     end
   end
 
+  // serial-number compare
   always_comb begin
     commit = pass_q;
     commit_chan = pass_chan_q;
     commit_expected = pass_expected_q;
     seq_diff = pass_seq_q - commit_expected;
     next_diff = pass_next_q - commit_expected;
-    seq_gap = commit && known_q[commit_chan] && !seq_diff[31] && (seq_diff != '0);
-    seq_dup = commit && known_q[commit_chan] && seq_diff[31];
-    seq_advance = !known_q[commit_chan] || (!next_diff[31] && (next_diff != '0));
+    seq_gap = commit && known_q[commit_chan] && !seq_diff[SEQ_W-1] && (seq_diff != '0);
+    seq_dup = commit && known_q[commit_chan] && seq_diff[SEQ_W-1];
+    seq_advance = !known_q[commit_chan] || (!next_diff[SEQ_W-1] && (next_diff != '0));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -400,8 +404,8 @@ module af_feed_framer
         held_valid_q[walk.fid] <= 1'b0;
       end else if (hdr_done) begin
         held_valid_q[walk.fid] <= 1'b1;
-        held_chan_q[walk.fid]  <= CHAN_W'(hdr[0]);
-        held_seq_q[walk.fid]   <= {hdr[7], hdr[6], hdr[5], hdr[4]};
+        held_chan_q[walk.fid]  <= CHAN_W'(hdr[HDR_CHANNEL]);
+        held_seq_q[walk.fid]   <= SEQ_W'(hdr[HDR_SEQ+:SEQ_BYTES]);
       end
     end
   end
@@ -443,19 +447,7 @@ module af_feed_framer
   // Two short matched messages can both overrun in one beat, and each counts. Every other event
   // comes once per beat at most. The header check is taken from the first event's register, so
   // this adds no load to it.
-  logic [SLOTS_W-1:0] overrun_at;
   logic overrun_both_q;
-
-  always_comb begin
-    for (int slot = 0; slot < int'(SLOTS_W); slot++) begin
-      logic [NUM_MSG_TMPL-1:0] fits;
-      for (int m = 0; m < int'(NUM_MSG_TMPL); m++) begin
-        fits[m] = len_t'(tmpl_end_q[m]) <= walk.msg_len[slot];
-      end
-      overrun_at[slot] = walk.msg_valid[slot] && (walk.msg_pick[slot] != '0)
-                       && ((walk.msg_pick[slot] & fits) == '0);
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -471,14 +463,13 @@ module af_feed_framer
   end
 
   // checks
-  property p_lookup_in_beat;
-    @(posedge clk) disable iff (!rst_n) lookup.valid |-> walk.valid && walk.feed;
+  property p_lookup_header_held;
+    @(posedge clk) disable iff (!rst_n) lookup.valid |-> held_valid_q[lookup.fid];
   endproperty
-  a_lookup_in_beat :
-  assert property (p_lookup_in_beat)
-  else $error("lookup without a feed beat");
+  a_lookup_header_held :
+  assert property (p_lookup_header_held)
+  else $error("lookup for a frame whose packet header is not held");
 
-  // a second message matched before the first has its lookup would need two lookups later
   property p_one_lookup;
     @(posedge clk) disable iff (!rst_n) (walk.valid && pend_q && new_pend) |-> fire_lookup;
   endproperty
@@ -492,6 +483,18 @@ module af_feed_framer
   a_expected_read :
   assert property (p_expected_read)
   else $error("expected number read at the pass out of step with the channel state");
+
+  // The pick ORs the template offsets together, so the walk must give at most one template.
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_pick_check
+    property p_pick_one_hot;
+      @(posedge clk) disable iff (!rst_n) walk.msg_valid[slot] |-> $onehot0(
+          walk.msg_pick[slot]
+      );
+    endproperty
+    a_pick_one_hot :
+    assert property (p_pick_one_hot)
+    else $error("walk picked more than one template for a message");
+  end
 
   property p_messages_in_beat;
     @(posedge clk) disable iff (!rst_n) (walk.msg_valid != '0) |-> walk.valid;
