@@ -1,4 +1,7 @@
-// Alford-T2T port engine top level
+// The top level joins the receive, trigger and transmit paths of one port on a single clock. The
+// asynchronous reset is synchronized once here for every unit, and a free-running cycle stamp
+// marks received blocks and sent start blocks for the latency capture. The counter events of
+// every unit are summed per counter here, so the registers can count every event of a cycle.
 module af_t2t_top
   import af_pkg::*;
 #(
@@ -70,14 +73,18 @@ module af_t2t_top
   end
 
   // configuration and status
+  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned VSTATE_W = $bits(af_vstate_e);
+
   af_dp_cfg_t cfg;
+  logic mode_40g;
   logic cnt_clear;
   logic [15:0] ip_id;
   logic [NUM_TMPL-1:0][31:0] tmpl_seq;
   logic [NUM_TMPL-1:0] tmpl_seq_inc;
   logic ip_id_inc;
-  logic [NUM_TMPL-1:0][3:0] tmpl_in_use;
-  logic [3:0] queue_count;
+  logic [NUM_TMPL-1:0][QUEUE_COUNT_W-1:0] tmpl_in_use;
+  logic [QUEUE_COUNT_W-1:0] queue_count;
   logic [LANES-1:0] lane_locked;
   logic [LANES-1:0] am_locked;
   logic aligned;
@@ -92,8 +99,10 @@ module af_t2t_top
   af_tram_cmd_t tram_cmd;
   af_tram_rsp_t tram_rsp;
 
-  // counter events from every unit, summed per counter
-  localparam int unsigned UNIT_EVENTS = 2 * LANES + 15;
+  assign mode_40g = (cfg.mode == MODE_40G);
+
+  // counter events, summed per counter
+  localparam int unsigned UNIT_EVENTS = 15;
 
   af_events_t ev_lane[LANES];
   af_events_t ev_am[LANES];
@@ -112,35 +121,35 @@ module af_t2t_top
   af_events_t ev_verdict_second;
   af_events_t ev_feed_second;
   af_events_t ev_copy_second;
-  af_events_t ev_unit[UNIT_EVENTS];
+  af_events_t [UNIT_EVENTS-1:0] ev_unit;
   af_event_counts_t events;
 
-  always_comb begin
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      ev_unit[lane] = ev_lane[lane];
-      ev_unit[LANES+lane] = ev_am[lane];
-    end
-    ev_unit[2*LANES+0]  = ev_deskew;
-    ev_unit[2*LANES+1]  = ev_decode;
-    ev_unit[2*LANES+2]  = ev_parser;
-    ev_unit[2*LANES+3]  = ev_verdict;
-    ev_unit[2*LANES+4]  = ev_feed;
-    ev_unit[2*LANES+5]  = ev_table;
-    ev_unit[2*LANES+6]  = ev_queue;
-    ev_unit[2*LANES+7]  = ev_framer;
-    ev_unit[2*LANES+8]  = ev_commit;
-    ev_unit[2*LANES+9]  = ev_copy;
-    ev_unit[2*LANES+10] = ev_decode_second;
-    ev_unit[2*LANES+11] = ev_parser_second;
-    ev_unit[2*LANES+12] = ev_verdict_second;
-    ev_unit[2*LANES+13] = ev_feed_second;
-    ev_unit[2*LANES+14] = ev_copy_second;
-  end
+  assign ev_unit = {
+    ev_deskew,
+    ev_decode,
+    ev_parser,
+    ev_verdict,
+    ev_feed,
+    ev_table,
+    ev_queue,
+    ev_framer,
+    ev_commit,
+    ev_copy,
+    ev_decode_second,
+    ev_parser_second,
+    ev_verdict_second,
+    ev_feed_second,
+    ev_copy_second
+  };
 
   // No counter has more than four sources that can fire in one cycle, so three bits hold the sum.
   always_comb begin
     for (int unsigned index = 0; index < NUM_COUNTERS; index++) begin
       events[index] = '0;
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        events[index] = events[index] + EVENT_COUNT_W'(ev_lane[lane][index])
+                      + EVENT_COUNT_W'(ev_am[lane][index]);
+      end
       for (int unsigned unit = 0; unit < UNIT_EVENTS; unit++) begin
         events[index] = events[index] + EVENT_COUNT_W'(ev_unit[unit][index]);
       end
@@ -197,7 +206,7 @@ module af_t2t_top
   af_lane_blk_t lane_blk[LANES];
   logic [LANES-1:0] lane_used;
 
-  assign lane_used = (cfg.mode == MODE_40G) ? {LANES{1'b1}} : {{(LANES - 1) {1'b0}}, 1'b1};
+  assign lane_used = mode_40g ? {LANES{1'b1}} : {{(LANES - 1) {1'b0}}, 1'b1};
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     af_lane_lock #(
@@ -217,12 +226,9 @@ module af_t2t_top
   end
 
   // 40GBASE-R marker lock and deskew, bypassed in 10G and 25G
-  logic mode_40g;
   af_am_state_t am_state[LANES];
   af_lane_blk_t deskew_blk[SLOTS];
   af_lane_blk_t dec_in[SLOTS];
-
-  assign mode_40g = (cfg.mode == MODE_40G);
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_am
     af_am_lock u_am_lock (
@@ -301,7 +307,7 @@ module af_t2t_top
   // FCS and verdict
   af_fcs_res_t fcs_res;
   af_vbc_t vbc;
-  logic [NUM_FIDS-1:0][1:0] vstate;
+  logic [NUM_FIDS-1:0][VSTATE_W-1:0] vstate;
 
   af_fcs_check u_fcs_check (
       .clk    (clk),
@@ -370,7 +376,7 @@ module af_t2t_top
   logic order_start_fire;
   logic order_done;
   logic [QIDX_W-1:0] order_done_idx;
-  logic [QUEUE_DEPTH-1:0][1:0] qstate;
+  logic [QUEUE_DEPTH-1:0][VSTATE_W-1:0] qstate;
 
   af_order_queue u_order_queue (
       .clk             (clk),
