@@ -52,18 +52,18 @@ package af_pkg;
   } af_cfg_t;
 
   localparam af_cfg_t AF_CFG = '{
-    lanes: LANES,
-    table_sets: TABLE_SETS,
-    table_ways: TABLE_WAYS,
-    templates: NUM_TMPL,
-    template_bytes: TMPL_BYTES,
-    msg_templates: NUM_MSG_TMPL,
-    groups: NUM_GROUPS,
-    queue_depth: QUEUE_DEPTH,
-    frame_id_bits: FID_W,
-    rx_copy_bytes: RX_COPY_BYTES,
-    host_tx_bytes: HOST_TX_BYTES,
-    deskew_depth: DESKEW_DEPTH
+      lanes: LANES,
+      table_sets: TABLE_SETS,
+      table_ways: TABLE_WAYS,
+      templates: NUM_TMPL,
+      template_bytes: TMPL_BYTES,
+      msg_templates: NUM_MSG_TMPL,
+      groups: NUM_GROUPS,
+      queue_depth: QUEUE_DEPTH,
+      frame_id_bits: FID_W,
+      rx_copy_bytes: RX_COPY_BYTES,
+      host_tx_bytes: HOST_TX_BYTES,
+      deskew_depth: DESKEW_DEPTH
   };
 
   typedef enum logic [1:0] {

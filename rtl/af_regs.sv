@@ -612,7 +612,7 @@ module af_regs
     cfg.msg_instr_off = mt_instr_off;
     cfg.msg_price_off = mt_price_off;
     cfg.msg_qty_off   = mt_qty_off;
-    cfg.desc = desc;
+    cfg.desc          = desc;
   end
 
   if ((CFG.templates != NUM_TMPL) || (CFG.msg_templates != NUM_MSG_TMPL)

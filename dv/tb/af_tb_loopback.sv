@@ -3,43 +3,43 @@
 module af_t2t_top
   import af_tb_pkg::*;
 (
-  input  logic              clk,
-  input  logic              rst_n,
-  input  logic [3:0][65:0]  rx_block,
-  input  logic [3:0]        rx_valid,
-  output logic [3:0]        rx_slip,
-  input  logic [3:0]        tx_ready,
-  output logic [3:0][65:0]  tx_block,
-  output logic [3:0]        tx_valid,
-  input  logic [15:0]       s_axil_awaddr,
-  input  logic              s_axil_awvalid,
-  output logic              s_axil_awready,
-  input  logic [31:0]       s_axil_wdata,
-  input  logic [3:0]        s_axil_wstrb,
-  input  logic              s_axil_wvalid,
-  output logic              s_axil_wready,
-  output logic [1:0]        s_axil_bresp,
-  output logic              s_axil_bvalid,
-  input  logic              s_axil_bready,
-  input  logic [15:0]       s_axil_araddr,
-  input  logic              s_axil_arvalid,
-  output logic              s_axil_arready,
-  output logic [31:0]       s_axil_rdata,
-  output logic [1:0]        s_axil_rresp,
-  output logic              s_axil_rvalid,
-  input  logic              s_axil_rready,
-  output logic [127:0]      m_axis_rx_tdata,
-  output logic [15:0]       m_axis_rx_tkeep,
-  output logic              m_axis_rx_tlast,
-  output logic [0:0]        m_axis_rx_tuser,
-  output logic              m_axis_rx_tvalid,
-  input  logic              m_axis_rx_tready,
-  input  logic [127:0]      s_axis_tx_tdata,
-  input  logic [15:0]       s_axis_tx_tkeep,
-  input  logic              s_axis_tx_tlast,
-  input  logic [0:0]        s_axis_tx_tuser,
-  input  logic              s_axis_tx_tvalid,
-  output logic              s_axis_tx_tready
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic [  3:0][65:0] rx_block,
+    input  logic [  3:0]       rx_valid,
+    output logic [  3:0]       rx_slip,
+    input  logic [  3:0]       tx_ready,
+    output logic [  3:0][65:0] tx_block,
+    output logic [  3:0]       tx_valid,
+    input  logic [ 15:0]       s_axil_awaddr,
+    input  logic               s_axil_awvalid,
+    output logic               s_axil_awready,
+    input  logic [ 31:0]       s_axil_wdata,
+    input  logic [  3:0]       s_axil_wstrb,
+    input  logic               s_axil_wvalid,
+    output logic               s_axil_wready,
+    output logic [  1:0]       s_axil_bresp,
+    output logic               s_axil_bvalid,
+    input  logic               s_axil_bready,
+    input  logic [ 15:0]       s_axil_araddr,
+    input  logic               s_axil_arvalid,
+    output logic               s_axil_arready,
+    output logic [ 31:0]       s_axil_rdata,
+    output logic [  1:0]       s_axil_rresp,
+    output logic               s_axil_rvalid,
+    input  logic               s_axil_rready,
+    output logic [127:0]       m_axis_rx_tdata,
+    output logic [ 15:0]       m_axis_rx_tkeep,
+    output logic               m_axis_rx_tlast,
+    output logic [  0:0]       m_axis_rx_tuser,
+    output logic               m_axis_rx_tvalid,
+    input  logic               m_axis_rx_tready,
+    input  logic [127:0]       s_axis_tx_tdata,
+    input  logic [ 15:0]       s_axis_tx_tkeep,
+    input  logic               s_axis_tx_tlast,
+    input  logic [  0:0]       s_axis_tx_tuser,
+    input  logic               s_axis_tx_tvalid,
+    output logic               s_axis_tx_tready
 );
 
   assign s_axil_awready = 1'b0;
@@ -92,7 +92,7 @@ module af_t2t_top
     bit [65:0] line;
     bit rx_bit;
     if (!reset_sync[1]) begin
-      rx_slip <= '0;
+      rx_slip  <= '0;
       tx_valid <= tx_ready;
       for (int lane = 0; lane < 4; lane++) tx_block[lane] <= error_line();
       good_headers = 0;
@@ -159,7 +159,7 @@ module af_t2t_top
             if (started && fifo.size() != 0) line = fifo.pop_front();
             for (int i = 0; i < 64; i++) begin
               line[i+2] = line[i+2] ^ tx_state[38] ^ tx_state[57];
-              tx_state = {tx_state[56:0], line[i+2]};
+              tx_state  = {tx_state[56:0], line[i+2]};
             end
           end
           tx_block[lane] <= line;

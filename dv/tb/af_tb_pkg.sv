@@ -3,10 +3,16 @@
 package af_tb_pkg;
 
   // testbench helpers in af_tb_dpi.c
-  import "DPI-C" function int unsigned tb_reg_addr(input int unsigned which, input int unsigned index);
+  import "DPI-C" function int unsigned tb_reg_addr(
+    input int unsigned which,
+    input int unsigned index
+  );
   import "DPI-C" function int unsigned tb_reg_const(input int unsigned which);
   import "DPI-C" function int unsigned tb_tt_set(input int unsigned id);
-  import "DPI-C" function int unsigned tb_crc32_byte(input int unsigned crc, input int unsigned value);
+  import "DPI-C" function int unsigned tb_crc32_byte(
+    input int unsigned crc,
+    input int unsigned value
+  );
   import "DPI-C" function int tb_pcap_open(input string path);
   import "DPI-C" function void tb_pcap_byte(input int unsigned value);
   import "DPI-C" function void tb_pcap_end(input longint unsigned cycle);
@@ -16,30 +22,52 @@ package af_tb_pkg;
   import "DPI-C" function void afm_reset();
   import "DPI-C" function void afm_set_verbose(input int level);
   import "DPI-C" function void afm_cycle(input longint unsigned cycle);
-  import "DPI-C" function void afm_reg_write(input int unsigned addr, input int unsigned data,
-                                             input int unsigned strb);
-  import "DPI-C" function int afm_reg_read_check(input int unsigned addr, input int unsigned data,
-                                                 input int unsigned resp);
-  import "DPI-C" function void afm_rx_block(input int unsigned lane, input longint unsigned payload,
-                                            input int unsigned sync, input longint unsigned cycle);
-  import "DPI-C" function void afm_rx_gap(input int unsigned lane, input int unsigned cycles);
+  import "DPI-C" function void afm_reg_write(
+    input int unsigned addr,
+    input int unsigned data,
+    input int unsigned strb
+  );
+  import "DPI-C" function int afm_reg_read_check(
+    input int unsigned addr,
+    input int unsigned data,
+    input int unsigned resp
+  );
+  import "DPI-C" function void afm_rx_block(
+    input int unsigned lane,
+    input longint unsigned payload,
+    input int unsigned sync,
+    input longint unsigned cycle
+  );
+  import "DPI-C" function void afm_rx_gap(
+    input int unsigned lane,
+    input int unsigned cycles
+  );
   import "DPI-C" function void afm_host_tx_byte(input int unsigned value);
   import "DPI-C" function int afm_host_tx_end(input int unsigned abort_flag);
   import "DPI-C" function void afm_tx_byte(input int unsigned value);
-  import "DPI-C" function int afm_tx_end(input int unsigned how, input longint unsigned start_cycle);
+  import "DPI-C" function int afm_tx_end(
+    input int unsigned how,
+    input longint unsigned start_cycle
+  );
   import "DPI-C" function longint unsigned afm_last_trigger_cycle();
   import "DPI-C" function int afm_last_tx_kind();
   import "DPI-C" function void afm_copy_byte(input int unsigned value);
   import "DPI-C" function int afm_copy_end(input int unsigned failed);
   import "DPI-C" function void afm_copy_backpressure(input int unsigned applied);
   import "DPI-C" function int unsigned afm_counter(input int unsigned index);
-  import "DPI-C" function int afm_counter_check(input int unsigned index, input int unsigned value);
+  import "DPI-C" function int afm_counter_check(
+    input int unsigned index,
+    input int unsigned value
+  );
   import "DPI-C" function int unsigned afm_orders_expected();
   import "DPI-C" function int unsigned afm_orders_seen();
   import "DPI-C" function int afm_final();
   import "DPI-C" function int unsigned afm_status();
   import "DPI-C" function int unsigned afm_beat_count(input int unsigned kind);
-  import "DPI-C" function int afm_reg_write_check(input int unsigned addr, input int unsigned resp);
+  import "DPI-C" function int afm_reg_write_check(
+    input int unsigned addr,
+    input int unsigned resp
+  );
   import "DPI-C" function int unsigned afm_check_count(input int unsigned kind);
   import "DPI-C" function string afm_check_name(input int unsigned kind);
   import "DPI-C" function void afm_rx_slip(input int unsigned lane);
@@ -198,19 +226,55 @@ package af_tb_pkg;
   // The testbench's own comparisons, counted where they are made, with their names in the
   // summary line
   typedef enum int {
-    CMP_ORDERS_TRACED, CMP_ORDER_FIELDS, CMP_ORDER_SEQUENCE, CMP_IP_ID, CMP_VERDICT_GOOD,
-    CMP_VERDICT_KILLED, CMP_HOST_OVERTAKE, CMP_FCS_ZLIB, CMP_TRIGGER_CYCLES, CMP_ORDER_COUNTERS,
-    CMP_LATENCY_TARGET, CMP_LATENCY_PORTS, CMP_REG_EXPECT, CMP_WRITE_RESP_EXPECT, CMP_TX_BLOCKS,
-    CMP_TX_MARKERS, CMP_TX_UNUSED_LANES, CMP_TX_HANDSHAKE, CMP_COPY_BEATS, CMP_RESET_CYCLES,
-    CMP_PCAP_FRAMES, CMP_FIRE_OUTCOMES, CMP_KINDS
+    CMP_ORDERS_TRACED,
+    CMP_ORDER_FIELDS,
+    CMP_ORDER_SEQUENCE,
+    CMP_IP_ID,
+    CMP_VERDICT_GOOD,
+    CMP_VERDICT_KILLED,
+    CMP_HOST_OVERTAKE,
+    CMP_FCS_ZLIB,
+    CMP_TRIGGER_CYCLES,
+    CMP_ORDER_COUNTERS,
+    CMP_LATENCY_TARGET,
+    CMP_LATENCY_PORTS,
+    CMP_REG_EXPECT,
+    CMP_WRITE_RESP_EXPECT,
+    CMP_TX_BLOCKS,
+    CMP_TX_MARKERS,
+    CMP_TX_UNUSED_LANES,
+    CMP_TX_HANDSHAKE,
+    CMP_COPY_BEATS,
+    CMP_RESET_CYCLES,
+    CMP_PCAP_FRAMES,
+    CMP_FIRE_OUTCOMES,
+    CMP_KINDS
   } comparison_e;
 
   localparam string COMPARISON_NAMES[CMP_KINDS] = '{
-    "orders_traced", "order_fields", "order_sequence", "ip_id", "verdict_good", "verdict_killed",
-    "host_overtake", "fcs_zlib", "trigger_cycles", "order_counters", "latency_target",
-    "latency_ports", "reg_expect", "write_resp_expect", "tx_blocks", "tx_markers",
-    "tx_unused_lanes", "tx_handshake", "copy_beats", "reset_cycles", "pcap_frames",
-    "fire_outcomes"};
+      "orders_traced",
+      "order_fields",
+      "order_sequence",
+      "ip_id",
+      "verdict_good",
+      "verdict_killed",
+      "host_overtake",
+      "fcs_zlib",
+      "trigger_cycles",
+      "order_counters",
+      "latency_target",
+      "latency_ports",
+      "reg_expect",
+      "write_resp_expect",
+      "tx_blocks",
+      "tx_markers",
+      "tx_unused_lanes",
+      "tx_handshake",
+      "copy_beats",
+      "reset_cycles",
+      "pcap_frames",
+      "fire_outcomes"
+  };
   int unsigned compared[CMP_KINDS];
 
   function automatic void compared_one(comparison_e kind, int unsigned count = 1);
@@ -305,19 +369,20 @@ package af_tb_pkg;
   // sequence ordered set (local fault), type 0x4B
   function automatic bit [65:0] local_fault_block();
     bit [63:0] payload = '0;
-    payload[7:0] = 8'h4B;
+    payload[7:0]  = 8'h4B;
     payload[31:8] = 24'h01_0000;
     return {payload, SYNC_CTRL};
   endfunction
 
   // byte helpers
-  function automatic void put_be16(ref byte unsigned frame[$], input int offset, input int unsigned value);
-    frame[offset] = value[15:8];
+  function automatic void put_be16(ref byte unsigned frame[$], input int offset,
+                                   input int unsigned value);
+    frame[offset]   = value[15:8];
     frame[offset+1] = value[7:0];
   endfunction
 
-  function automatic void put_le(ref byte unsigned frame[$], input int offset, input longint unsigned value,
-                                 input int count);
+  function automatic void put_le(ref byte unsigned frame[$], input int offset,
+                                 input longint unsigned value, input int count);
     for (int i = 0; i < count; i++) frame[offset+i] = byte'(value >> (8 * i));
   endfunction
 
@@ -397,7 +462,8 @@ package af_tb_pkg;
     int fields_end[$];
     int payload_start;
 
-    function void add_trigger(int unsigned instr, longint price, int unsigned qty, int length = MSG_TRIGGER_LEN);
+    function void add_trigger(int unsigned instr, longint price, int unsigned qty,
+                              int length = MSG_TRIGGER_LEN);
       feed_msg_t message;
       message.length = length;
       message.msg_type = MSG_TYPE_TRADE;
@@ -415,10 +481,10 @@ package af_tb_pkg;
     function void add_trigger_at(byte unsigned msg_type, int instr_off, int price_off, int qty_off,
                                  int unsigned instr, int unsigned qty, int length);
       add_trigger(instr, 0, qty, length);
-      messages[messages.size()-1].msg_type = msg_type;
+      messages[messages.size()-1].msg_type  = msg_type;
       messages[messages.size()-1].instr_off = instr_off;
       messages[messages.size()-1].price_off = price_off;
-      messages[messages.size()-1].qty_off = qty_off;
+      messages[messages.size()-1].qty_off   = qty_off;
     endfunction
 
     function void add_filler(int length, byte unsigned msg_type = 8'h5A);
@@ -547,13 +613,13 @@ package af_tb_pkg;
 
     image.delete();
     for (int i = 0; i < length; i++) image.push_back(8'h00);
-    image[0] = 8'h02;
-    image[1] = 8'h00;
-    image[2] = 8'h00;
-    image[3] = 8'hEE;
-    image[4] = 8'h00;
-    image[5] = 8'h01;
-    image[6] = 8'h02;
+    image[0]  = 8'h02;
+    image[1]  = 8'h00;
+    image[2]  = 8'h00;
+    image[3]  = 8'hEE;
+    image[4]  = 8'h00;
+    image[5]  = 8'h01;
+    image[6]  = 8'h02;
     image[11] = 8'hAA;
     image[12] = 8'h08;
     image[13] = 8'h00;
@@ -684,7 +750,8 @@ package af_tb_pkg;
 
   // Patched fields against the table entry and the descriptor. The template index of an entry is
   // the one it held when the test last wrote it.
-  function automatic void check_order_fields(const ref byte unsigned frame[$], input int id, input int how);
+  function automatic void check_order_fields(const ref byte unsigned frame[$], input int id,
+                                             input int how);
     int unsigned instr = triggers[id].instr;
     int template_index;
 
@@ -692,19 +759,37 @@ package af_tb_pkg;
     template_index = entry_template[instr];
     compared_one(CMP_ORDER_FIELDS);
     if (how == 0 && frame.size() != template_length[template_index] + 4) begin
-      fail($sformatf("order of template %0d is %0d bytes, expected %0d", template_index, frame.size(),
-                     template_length[template_index] + 4));
+      fail($sformatf(
+           "order of template %0d is %0d bytes, expected %0d",
+           template_index,
+           frame.size(),
+           template_length[template_index] + 4
+           ));
     end
     if (get_le(frame, ORDER_QTY_OFF, 4) != entry_qty[instr]) begin
-      fail($sformatf("order for trigger %0d carries quantity %0d, the entry holds %0d", id,
-                     get_le(frame, ORDER_QTY_OFF, 4), entry_qty[instr]));
+      fail($sformatf(
+           "order for trigger %0d carries quantity %0d, the entry holds %0d",
+           id,
+           get_le(
+               frame, ORDER_QTY_OFF, 4
+           ),
+           entry_qty[instr]
+           ));
     end
     // a negative expectation is unknown, and the next order sets it again
     if (template_length[template_index] >= ORDER_SEQ_OFF + 4) begin
       if (template_seq[template_index] >= 0) compared_one(CMP_ORDER_SEQUENCE);
-      if (template_seq[template_index] >= 0 && get_le(frame, ORDER_SEQ_OFF, 4) != template_seq[template_index]) begin
-        fail($sformatf("order for trigger %0d carries sequence %h, expected %h", id, get_le(frame, ORDER_SEQ_OFF, 4),
-                       template_seq[template_index]));
+      if (template_seq[template_index] >= 0 && get_le(
+              frame, ORDER_SEQ_OFF, 4
+          ) != template_seq[template_index]) begin
+        fail($sformatf(
+             "order for trigger %0d carries sequence %h, expected %h",
+             id,
+             get_le(
+                 frame, ORDER_SEQ_OFF, 4
+             ),
+             template_seq[template_index]
+             ));
       end
       template_seq[template_index] = (get_le(frame, ORDER_SEQ_OFF, 4) + 1) & 32'hFFFF_FFFF;
     end
@@ -729,7 +814,8 @@ package af_tb_pkg;
     end
 
     if (frame.size() < ORDER_INSTR_OFF + 8 || frame[11] != 8'hAA || frame[12] != 8'h08) begin
-      fail($sformatf("TX frame of %0d bytes that is neither an order nor a host frame", frame.size()));
+      fail($sformatf("TX frame of %0d bytes that is neither an order nor a host frame", frame.size()
+           ));
       return;
     end
 
@@ -741,15 +827,20 @@ package af_tb_pkg;
     ip_id = {frame[ORDER_IP_OFF+4], frame[ORDER_IP_OFF+5]};
     compared_one(CMP_IP_ID);
     if (ip_id != (next_ip_id & 16'hFFFF)) begin
-      fail($sformatf("order with price %0d carries IP identification %0d, expected %0d", price, ip_id,
-                     next_ip_id & 16'hFFFF));
+      fail($sformatf(
+           "order with price %0d carries IP identification %0d, expected %0d",
+           price,
+           ip_id,
+           next_ip_id & 16'hFFFF
+           ));
     end
     next_ip_id = ip_id + 1;
 
     // noise can change the fields of a message, so a killed order may carry values never sent
     if (!triggers.exists(id) || price > 64'h7FFF_FFFF || triggers[id].instr != instr) begin
       if (how == 0) begin
-        fail($sformatf("good order with price %0d and instrument %0h matches no trigger", price, instr));
+        fail($sformatf(
+             "good order with price %0d and instrument %0h matches no trigger", price, instr));
       end else begin
         orders_killed++;
         noise_orders++;
@@ -760,8 +851,10 @@ package af_tb_pkg;
     compared_one(CMP_ORDERS_TRACED);
     triggers[id].orders++;
     triggers[id].start_cycle = start_cycle;
-    if (!triggers[id].may_fire) fail($sformatf("order from trigger %0d, which is not in a feed message", id));
-    if (triggers[id].orders > 1) fail($sformatf("trigger %0d gave %0d orders", id, triggers[id].orders));
+    if (!triggers[id].may_fire)
+      fail($sformatf("order from trigger %0d, which is not in a feed message", id));
+    if (triggers[id].orders > 1)
+      fail($sformatf("trigger %0d gave %0d orders", id, triggers[id].orders));
     key = $sformatf("%0h/%0d", instr, triggers[id].arm_epoch);
     fired_epoch[key] = fired_epoch.exists(key) ? fired_epoch[key] + 1 : 1;
     if (fired_epoch[key] > 1) fail($sformatf("instrument %0h fired twice on one arm", instr));
@@ -772,19 +865,30 @@ package af_tb_pkg;
       orders_good++;
       compared_one(CMP_FCS_ZLIB);
       compared_one(CMP_VERDICT_GOOD);
-      if (!fcs_good(frame)) fail($sformatf("order for trigger %0d ended with a terminate and a bad FCS", id));
+      if (!fcs_good(frame))
+        fail($sformatf("order for trigger %0d ended with a terminate and a bad FCS", id));
       if (frame_is_bad(triggers[id].frame)) begin
-        fail($sformatf("order for trigger %0d escaped unkilled from bad frame %0d", id, triggers[id].frame));
+        fail($sformatf(
+             "order for trigger %0d escaped unkilled from bad frame %0d", id, triggers[id].frame));
       end
     end else begin
       orders_killed++;
       triggers[id].killed = 1;
       if (!allow_good_kill) compared_one(CMP_VERDICT_KILLED);
       if (!frame_is_bad(triggers[id].frame) && !allow_good_kill) begin
-        fail($sformatf("order for trigger %0d killed though frame %0d was good (trigger cycle %0d, start cycle %0d, frame ended in cycle %0d, template %0d)",
-                       id, triggers[id].frame, triggers[id].done_cycle, start_cycle,
-                       frames.exists(triggers[id].frame) ? frames[triggers[id].frame].end_cycle : -1,
-                       entry_template.exists(instr) ? entry_template[instr] : -1));
+        fail($sformatf(
+             "order for trigger %0d killed though frame %0d was good (trigger cycle %0d, start cycle %0d, frame ended in cycle %0d, template %0d)",
+             id,
+             triggers[id].frame,
+             triggers[id].done_cycle,
+             start_cycle,
+             frames.exists(
+                 triggers[id].frame
+             ) ? frames[triggers[id].frame].end_cycle : -1,
+             entry_template.exists(
+                 instr
+             ) ? entry_template[instr] : -1
+             ));
       end
     end
 
@@ -795,8 +899,13 @@ package af_tb_pkg;
       compared_one(CMP_HOST_OVERTAKE, host_starts.size());
       foreach (host_starts[i]) begin
         if (host_starts[i] > triggers[id].done_cycle + HOST_FIRE_SLACK && host_starts[i] < start_cycle) begin
-          fail($sformatf("host frame started in cycle %0d, after trigger %0d completed in cycle %0d and before its order in cycle %0d",
-                         host_starts[i], id, triggers[id].done_cycle, start_cycle));
+          fail($sformatf(
+               "host frame started in cycle %0d, after trigger %0d completed in cycle %0d and before its order in cycle %0d",
+               host_starts[i],
+               id,
+               triggers[id].done_cycle,
+               start_cycle
+               ));
         end
       end
     end

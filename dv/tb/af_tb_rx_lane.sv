@@ -3,13 +3,13 @@
 module af_tb_rx_lane
   import af_tb_pkg::*;
 #(
-  parameter int LANE = 0
+    parameter int LANE = 0
 ) (
-  input  logic            clk,
-  input  longint unsigned cycle,
-  input  logic            slip,
-  output logic [65:0]     block,
-  output logic            valid
+    input  logic                   clk,
+    input  longint unsigned        cycle,
+    input  logic                   slip,
+    output logic            [65:0] block,
+    output logic                   valid
 );
 
   // block rate against the core clock, in blocks per cycle
@@ -134,7 +134,8 @@ module af_tb_rx_lane
   endfunction
 
   // next unscrambled block from the character queue, aligning a start to lane 0 or 4
-  function automatic void next_plain(output bit [65:0] plain, output int frame_id, output bit [63:0] mask);
+  function automatic void next_plain(output bit [65:0] plain, output int frame_id,
+                                     output bit [63:0] mask);
     byte unsigned value[8];
     bit ctrl[8];
     bit [1:0] sync;
@@ -155,14 +156,14 @@ module af_tb_rx_lane
     while (count < 8) begin
       if (char_value.size() == 0) begin
         value[count] = CH_IDLE;
-        ctrl[count] = 1;
+        ctrl[count]  = 1;
         count++;
         continue;
       end
       // no block type carries a terminate and a start, so the start waits for the next block
       if (char_ctrl[0] && char_value[0] == CH_START && count != 0 && !(count == 4 && allow_lane4 && !term_in_block)) begin
         value[count] = CH_IDLE;
-        ctrl[count] = 1;
+        ctrl[count]  = 1;
         count++;
         continue;
       end
@@ -172,7 +173,7 @@ module af_tb_rx_lane
         term_at = count;
       end
       value[count] = char_value.pop_front();
-      ctrl[count] = char_ctrl.pop_front();
+      ctrl[count]  = char_ctrl.pop_front();
       if (char_frame[0] >= 0) frame_id = char_frame[0];
       void'(char_frame.pop_front());
       if (char_event[0] == 7) begin
@@ -245,7 +246,7 @@ module af_tb_rx_lane
       longint index = generated_blocks;
       next_plain(plain, frame_id, mask);
       for (int i = 0; i < 64; i++) begin
-        scrambled[i] = plain[i+2] ^ scramble_state[38] ^ scramble_state[57];
+        scrambled[i]   = plain[i+2] ^ scramble_state[38] ^ scramble_state[57];
         scramble_state = {scramble_state[56:0], scrambled[i]};
       end
       line = {scrambled, plain[1:0]};
@@ -259,7 +260,7 @@ module af_tb_rx_lane
       end
       plain40[index] = plain;
       frame40[index] = frame_id;
-      mask40[index] = mask;
+      mask40[index]  = mask;
       for (int i = 0; i < event_block.size() && event_block[i] <= index; i++) begin
         if (event_block[i] == index && (event_kind[i] == 5 || event_kind[i] == 6)) begin
           fault40[index] = event_kind[i];
@@ -268,7 +269,8 @@ module af_tb_rx_lane
             fault40[index-1] = 5;
             fault_pair = 0;
           end
-          if (fault_pair && event_kind[i] == 5 && (index - source_base) % 2 == 0) pair_pending = index + 1;
+          if (fault_pair && event_kind[i] == 5 && (index - source_base) % 2 == 0)
+            pair_pending = index + 1;
         end
       end
       generated_blocks++;
@@ -281,7 +283,8 @@ module af_tb_rx_lane
     int shortest;
     do begin
       shortest = pcs_queue[0].size();
-      for (int l = 1; l < 4; l++) if (pcs_queue[l].size() < shortest) shortest = pcs_queue[l].size();
+      for (int l = 1; l < 4; l++)
+      if (pcs_queue[l].size() < shortest) shortest = pcs_queue[l].size();
       if (loop40 && loop_queue[0].size() < shortest) shortest = loop_queue[0].size();
       if (shortest < 6) deal_round();
     end while (shortest < 6);
@@ -321,21 +324,24 @@ module af_tb_rx_lane
   // Blocks in aggregate order as they reached rx_block: the noise check through the receiver's
   // descrambler, and trigger cycles stamped with the latest arrival so far
   function automatic void check40();
-    while (arrival40.exists(next_check)) begin
+    while (arrival40.exists(
+        next_check
+    )) begin
       longint index = next_check;
       bit [65:0] seen = received40[index];
       bit [63:0] plain_seen;
       if (arrival40[index] > stamp40) stamp40 = arrival40[index];
       for (int i = 0; i < 64; i++) begin
-        plain_seen[i] = seen[i+2] ^ aggregate_state[38] ^ aggregate_state[57];
+        plain_seen[i]   = seen[i+2] ^ aggregate_state[38] ^ aggregate_state[57];
         aggregate_state = {aggregate_state[56:0], seen[i+2]};
       end
       if (frame40.exists(index) && frame40[index] >= 0) begin
         if (seen[1:0] != plain40[index][1:0] || ((plain_seen ^ plain40[index][65:2]) & mask40[index]) != 0) begin
           if (frames.exists(frame40[index])) frames[frame40[index]].noise_hit = 1;
           if (trace_noise) begin
-            $display("tb: block %0d of frame %0d differs: header %b sent %b, payload %h sent %h", index, frame40[index],
-                     seen[1:0], plain40[index][1:0], plain_seen, plain40[index][65:2]);
+            $display("tb: block %0d of frame %0d differs: header %b sent %b, payload %h sent %h",
+                     index, frame40[index], seen[1:0], plain40[index][1:0], plain_seen,
+                     plain40[index][65:2]);
           end
         end
       end
@@ -377,7 +383,7 @@ module af_tb_rx_lane
   // A block taken out of the window without reaching rx_block is lost to the receiver.
   function automatic void lose_window_block();
     if (pcs40 && window_index[0] >= 0 && !window_shown[0]) begin
-      arrival40[window_index[0]] = longint'(cycle) + 1;
+      arrival40[window_index[0]]  = longint'(cycle) + 1;
       received40[window_index[0]] = {$urandom, $urandom, 2'b11};
     end
   endfunction
@@ -392,7 +398,7 @@ module af_tb_rx_lane
       longint index = pcs_queue_index[pcs_lane].pop_front();
       void'(pcs_queue[pcs_lane].pop_front());
       if (index >= 0) begin
-        arrival40[index] = longint'(cycle) + 1;
+        arrival40[index]  = longint'(cycle) + 1;
         received40[index] = {$urandom, $urandom, 2'b11};
       end
     end
@@ -406,27 +412,27 @@ module af_tb_rx_lane
 
     if (pcs40) begin
       lose_window_block();
-      window_line[0] = window_line[1];
-      window_plain[0] = window_plain[1];
-      window_frame[0] = window_frame[1];
-      window_index[0] = window_index[1];
-      window_shown[0] = window_shown[1];
+      window_line[0]   = window_line[1];
+      window_plain[0]  = window_plain[1];
+      window_frame[0]  = window_frame[1];
+      window_index[0]  = window_index[1];
+      window_shown[0]  = window_shown[1];
       window_marker[0] = window_marker[1];
-      window_block[0] = window_block[1];
-      window_shown[1] = 0;
+      window_block[0]  = window_block[1];
+      window_shown[1]  = 0;
       if (pending_skew > 0) begin
-        window_line[1] = {$urandom, $urandom, SYNC_DATA};
-        window_index[1] = -1;
+        window_line[1]   = {$urandom, $urandom, SYNC_DATA};
+        window_index[1]  = -1;
         window_marker[1] = 0;
         pending_skew--;
       end else if (pcs_queue[pcs_lane].size() == 0) begin
         fail($sformatf("lane %0d: PCS lane %0d ran dry", LANE, pcs_lane));
-        window_line[1] = idle_block();
-        window_index[1] = -1;
+        window_line[1]   = idle_block();
+        window_index[1]  = -1;
         window_marker[1] = 0;
       end else begin
-        window_line[1] = pcs_queue[pcs_lane].pop_front();
-        window_index[1] = pcs_queue_index[pcs_lane].pop_front();
+        window_line[1]   = pcs_queue[pcs_lane].pop_front();
+        window_index[1]  = pcs_queue_index[pcs_lane].pop_front();
         window_marker[1] = window_index[1] < 0;
       end
       window_frame[1] = -1;
@@ -443,18 +449,18 @@ module af_tb_rx_lane
     end
     // scrambled inline, because a nested inout argument loses its update in one simulator
     for (int i = 0; i < 64; i++) begin
-      scrambled[i] = plain[i+2] ^ scramble_state[38] ^ scramble_state[57];
+      scrambled[i]   = plain[i+2] ^ scramble_state[38] ^ scramble_state[57];
       scramble_state = {scramble_state[56:0], scrambled[i]};
     end
-    window_line[0] = window_line[1];
+    window_line[0]  = window_line[1];
     window_plain[0] = window_plain[1];
     window_frame[0] = window_frame[1];
-    window_mask[0] = window_mask[1];
+    window_mask[0]  = window_mask[1];
     window_block[0] = window_block[1];
-    window_line[1] = {scrambled, plain[1:0]};
+    window_line[1]  = {scrambled, plain[1:0]};
     window_plain[1] = plain;
     window_frame[1] = frame_id;
-    window_mask[1] = mask;
+    window_mask[1]  = mask;
     window_block[1] = generated_blocks;
     generated_blocks++;
   endfunction
@@ -471,7 +477,7 @@ module af_tb_rx_lane
     credit = chance();
     active = 1;
     if (pcs40) begin
-      lane_ticks[LANE] = 0;
+      lane_ticks[LANE]   = 0;
       lane_running[LANE] = 1;
     end
     shift_in();
@@ -484,7 +490,7 @@ module af_tb_rx_lane
     bit [63:0] plain_seen;
     for (int i = 0; i < 64; i++) begin
       plain_seen[i] = out[i+2] ^ check_state[38] ^ check_state[57];
-      check_state = {check_state[56:0], out[i+2]};
+      check_state   = {check_state[56:0], out[i+2]};
     end
     if (bit_offset == 0 && window_frame[0] >= 0) begin
       if (out[1:0] != window_plain[0][1:0]
@@ -552,7 +558,7 @@ module af_tb_rx_lane
 
     if (present) begin
       both = {window_line[1], window_line[0]};
-      out = both[bit_offset+:66];
+      out  = both[bit_offset+:66];
 
       // faults and noise after the scrambler, as the line would add them
       if (header_burst > 0) begin
@@ -563,7 +569,9 @@ module af_tb_rx_lane
         out[1:0] = (fault40[window_index[0]] == 5) ? 2'b00 : 2'b11;
         if (fault40[window_index[0]] == 6) header_burst = burst40[window_index[0]] - 1;
       end
-      for (int i = 0; i < event_block.size() && event_block[i] <= window_block[0] && !pcs40; i++) begin
+      for (
+          int i = 0; i < event_block.size() && event_block[i] <= window_block[0] && !pcs40; i++
+      ) begin
         if (event_block[i] == window_block[0] && event_kind[i] == 5) out[1:0] = 2'b00;
         if (event_block[i] == window_block[0] && event_kind[i] == 6) begin
           out[1:0] = 2'b11;
@@ -572,7 +580,7 @@ module af_tb_rx_lane
       end
 
       if (pcs40 && window_marker[0] && markers_to_spoil > 0) begin
-        out[2+8*(((am_bip_pos & 3) + 1) % 4)] ^= 1'b1;
+        out[2+8*(((am_bip_pos&3)+1)%4)] ^= 1'b1;
         markers_to_spoil--;
       end
 

@@ -1,8 +1,9 @@
 // Test sequences, included in the testbench top
 
 // order-like frame with its checksums computed here, for the self-test
-function automatic void make_order_like(ref byte unsigned frame[$], input int length, input int trigger_id,
-                                        input int unsigned instr, input int ip_id, input bit bad_checksum);
+function automatic void make_order_like(ref byte unsigned frame[$], input int length,
+                                        input int trigger_id, input int unsigned instr,
+                                        input int ip_id, input bit bad_checksum);
   int unsigned sum;
   int udp_length = length - ORDER_UDP_OFF;
   build_order_template(frame, length, 0, 0);
@@ -16,7 +17,8 @@ function automatic void make_order_like(ref byte unsigned frame[$], input int le
   sum = ones_sum(frame, 26, 8);
   sum = ones_sum(frame, ORDER_UDP_OFF, udp_length, sum + 17 + udp_length);
   sum = ~sum & 16'hFFFF;
-  put_be16(frame, ORDER_UDP_OFF + 6, ((sum == 0) ? 16'hFFFF : sum) ^ (bad_checksum ? 16'h0010 : 16'h0000));
+  put_be16(frame, ORDER_UDP_OFF + 6,
+           ((sum == 0) ? 16'hFFFF : sum) ^ (bad_checksum ? 16'h0010 : 16'h0000));
   append_fcs(frame);
 endfunction
 
@@ -34,7 +36,8 @@ task automatic test_selftest();
   tx_accept_lane4 = 1;
   reset_block(5, 0);
   repeat (6000) @(posedge clk);
-  if (u_lane0.bit_offset != 0) fail($sformatf("lane 0 locked at bit %0d of the block", u_lane0.bit_offset));
+  if (u_lane0.bit_offset != 0)
+    fail($sformatf("lane 0 locked at bit %0d of the block", u_lane0.bit_offset));
   for (int i = 0; i < 48; i++) begin
     frame_id = new_frame(0);
     if (i % 3 == 0) begin
@@ -50,14 +53,18 @@ task automatic test_selftest();
   end
   wait_lane_idle();
   repeat (500) @(posedge clk);
-  if (orders_good != sent_orders) fail($sformatf("%0d order-like frames looped back, %0d sent", orders_good, sent_orders));
-  if (host_frames_seen != sent_host) fail($sformatf("%0d host-like frames looped back, %0d sent", host_frames_seen, sent_host));
+  if (orders_good != sent_orders)
+    fail($sformatf("%0d order-like frames looped back, %0d sent", orders_good, sent_orders));
+  if (host_frames_seen != sent_host)
+    fail($sformatf("%0d host-like frames looped back, %0d sent", host_frames_seen, sent_host));
   if (rx_slip_count == 0) fail("lane 0 found lock without a slip");
-  foreach (frames[f]) if (frames[f].noise_hit) fail($sformatf("frame %0d marked as hit by noise on a clean lane", f));
+  foreach (frames[f])
+    if (frames[f].noise_hit) fail($sformatf("frame %0d marked as hit by noise on a clean lane", f));
   tb_pcap_close();
   report_comparisons("orders_traced fcs_zlib tx_blocks pcap_frames");
-  $display("tb: selftest: %0d order-like and %0d host-like frames looped back, %0d slips, %0d errors", orders_good,
-           host_frames_seen, rx_slip_count, error_count);
+  $display(
+      "tb: selftest: %0d order-like and %0d host-like frames looped back, %0d slips, %0d errors",
+      orders_good, host_frames_seen, rx_slip_count, error_count);
   if (error_count != 0) $fatal(1, "tb: selftest failed");
   $display("tb: PASS");
   $finish;
@@ -84,9 +91,11 @@ task automatic test_selftest40();
   afm_reg_write(addr(R_AM_INTERVAL), am_interval, 4'hF);
   afm_reg_write(addr(R_CTRL), 32'h4, 4'hF);
   afm_reg_write(addr(R_CTRL), 32'h5, 4'hF);
-  for (int i = 0; i < 40 && (afm_status() & 32'h1FF) != 32'h1FF; i++) repeat (3 * am_interval) @(posedge clk);
+  for (int i = 0; i < 40 && (afm_status() & 32'h1FF) != 32'h1FF; i++)
+  repeat (3 * am_interval) @(posedge clk);
   status = afm_status();
-  if ((status & 32'h1FF) != 32'h1FF) fail($sformatf("model never aligns the lanes, status %h", status));
+  if ((status & 32'h1FF) != 32'h1FF)
+    fail($sformatf("model never aligns the lanes, status %h", status));
 `endif
   for (int i = 0; i < 48; i++) begin
     frame_id = new_frame(0);
@@ -104,30 +113,36 @@ task automatic test_selftest40();
   end
   wait_lane_idle();
   repeat (3 * am_interval + 500) @(posedge clk);
-  if (orders_good != sent_orders) fail($sformatf("%0d order-like frames looped back, %0d sent", orders_good, sent_orders));
-  if (host_frames_seen != sent_host) fail($sformatf("%0d host-like frames looped back, %0d sent", host_frames_seen, sent_host));
-  if (tx40_bip_errors != 1) fail($sformatf("TX receiver found %0d BIP errors, one was sent", tx40_bip_errors));
+  if (orders_good != sent_orders)
+    fail($sformatf("%0d order-like frames looped back, %0d sent", orders_good, sent_orders));
+  if (host_frames_seen != sent_host)
+    fail($sformatf("%0d host-like frames looped back, %0d sent", host_frames_seen, sent_host));
+  if (tx40_bip_errors != 1)
+    fail($sformatf("TX receiver found %0d BIP errors, one was sent", tx40_bip_errors));
   if (tx40_markers < 3) fail($sformatf("TX receiver saw %0d marker rounds", tx40_markers));
-  foreach (frames[f]) if (frames[f].noise_hit) fail($sformatf("frame %0d marked as hit by noise on clean lanes", f));
+  foreach (frames[f])
+    if (frames[f].noise_hit) fail($sformatf("frame %0d marked as hit by noise on clean lanes", f));
 `ifndef AF_TB_NO_MODEL
   begin
     int unsigned expected[int];
     expected[0] = 48;
     expected[1] = 48;
-    expected[tb_reg_const(10) + 2] = 1;
+    expected[tb_reg_const(10)+2] = 1;
     for (int i = 0; i < tb_reg_const(2); i++) begin
       int unsigned want = expected.exists(i) ? expected[i] : 0;
       // lane lock losses, sync headers and block types are not part of this check
       if (i == 3 || i == 4 || (i >= 13 && i <= 17) || i >= 24) continue;
-      if (afm_counter(i) != want) fail($sformatf("model counter %0d is %0d, expected %0d", i, afm_counter(i), want));
+      if (afm_counter(i) != want)
+        fail($sformatf("model counter %0d is %0d, expected %0d", i, afm_counter(i), want));
     end
   end
 `endif
   tb_pcap_close();
   report_comparisons("orders_traced fcs_zlib tx_blocks tx_markers pcap_frames");
-  $display("tb: selftest 40G: %0d order-like and %0d host-like frames looped back, %0d marker rounds, lanes %0d %0d %0d %0d, skews %0d %0d %0d %0d, %0d errors",
-           orders_good, host_frames_seen, tx40_markers, lane_order[0], lane_order[1], lane_order[2], lane_order[3],
-           lane_skew[0], lane_skew[1], lane_skew[2], lane_skew[3], error_count);
+  $display(
+      "tb: selftest 40G: %0d order-like and %0d host-like frames looped back, %0d marker rounds, lanes %0d %0d %0d %0d, skews %0d %0d %0d %0d, %0d errors",
+      orders_good, host_frames_seen, tx40_markers, lane_order[0], lane_order[1], lane_order[2],
+      lane_order[3], lane_skew[0], lane_skew[1], lane_skew[2], lane_skew[3], error_count);
   if (error_count != 0) $fatal(1, "tb: selftest failed");
   $display("tb: PASS");
   $finish;
@@ -147,7 +162,8 @@ task automatic test_smoke();
   count_feed(frame);
   drain();
   if (orders_good != 1 || orders_killed != 0) begin
-    fail($sformatf("smoke: %0d good and %0d killed orders, expected one good", orders_good, orders_killed));
+    fail($sformatf(
+         "smoke: %0d good and %0d killed orders, expected one good", orders_good, orders_killed));
   end
   foreach (latencies[i]) begin
     $display("tb: smoke latency %0d cycles", latencies[i]);
@@ -172,7 +188,8 @@ endfunction
 function automatic void expect_outcome(int id, int allowed_mask, string label);
   int seen = outcome(id);
   string names[3] = '{"no order", "a good order", "a killed order"};
-  if (((allowed_mask >> seen) & 1) == 0) fail($sformatf("%s: trigger %0d gave %s", label, id, names[seen]));
+  if (((allowed_mask >> seen) & 1) == 0)
+    fail($sformatf("%s: trigger %0d gave %s", label, id, names[seen]));
   else $display("tb: %s: %s", label, names[seen]);
 endfunction
 
@@ -181,8 +198,9 @@ localparam int GOOD = 2;
 localparam int KILLED = 4;
 
 // one frame with a trigger after the given filler, and more filler after it
-function automatic int trigger_frame(input int unsigned instr, input int head_bytes, input int tail_bytes,
-                                     output int frame_id, input int channel = 0);
+function automatic int trigger_frame(input int unsigned instr, input int head_bytes,
+                                     input int tail_bytes, output int frame_id,
+                                     input int channel = 0);
   feed_frame frame = new_feed(channel);
   int id;
   if (head_bytes > 0) frame.add_filler(head_bytes);
@@ -205,8 +223,8 @@ endtask
 
 // CANCEL, TRIG_BAD and QUEUE_FULL moved by the given amounts since counter_delta_start. A negative
 // cancels or trig_bad leaves that counter free and asks for the given sum of the two instead.
-task automatic check_fire_outcomes(input string label, input int cancels, input int trig_bad, input int queue_full,
-                                   input int cancels_or_trig_bad = -1);
+task automatic check_fire_outcomes(input string label, input int cancels, input int trig_bad,
+                                   input int queue_full, input int cancels_or_trig_bad = -1);
   int unsigned cancel_delta;
   int unsigned trig_bad_delta;
   int unsigned queue_full_delta;
@@ -218,8 +236,13 @@ task automatic check_fire_outcomes(input string label, input int cancels, input 
   if ((cancels >= 0 && cancel_delta != cancels) || (trig_bad >= 0 && trig_bad_delta != trig_bad)
       || queue_full_delta != queue_full
       || (cancels_or_trig_bad >= 0 && cancel_delta + trig_bad_delta != cancels_or_trig_bad)) begin
-    fail($sformatf("%s: CANCEL, TRIG_BAD and QUEUE_FULL moved by %0d, %0d and %0d", label, cancel_delta,
-                   trig_bad_delta, queue_full_delta));
+    fail($sformatf(
+         "%s: CANCEL, TRIG_BAD and QUEUE_FULL moved by %0d, %0d and %0d",
+         label,
+         cancel_delta,
+         trig_bad_delta,
+         queue_full_delta
+         ));
   end
 endtask
 
@@ -299,8 +322,8 @@ task automatic test_kill();
   frame.add_filler(400);
   frame.build();
   // 40 bad headers in a row hold 16 in one window of 64 wherever the window starts
-  u_lane0.fault_byte = 120;
-  u_lane0.fault_kind = 6;
+  u_lane0.fault_byte   = 120;
+  u_lane0.fault_kind   = 6;
   u_lane0.burst_length = (mode == 2) ? 40 : 24;
   void'(send_feed(frame, 1));
   id = next_trigger - 1;
@@ -426,7 +449,8 @@ task automatic test_kill();
   ids.delete();
   for (int i = 0; i < 10; i++) ids.push_back(next_trigger - 10 + i);
   settle(1500);
-  for (int i = 0; i < 10; i++) expect_outcome(ids[i], (i < 8) ? GOOD : NONE, $sformatf("queue full, trigger %0d", i));
+  for (int i = 0; i < 10; i++)
+    expect_outcome(ids[i], (i < 8) ? GOOD : NONE, $sformatf("queue full, trigger %0d", i));
   check_fire_outcomes("queue full", 0, 0, 2);
   instr += 10;
 
@@ -456,7 +480,10 @@ task automatic test_kill();
   if (host_frames_seen != 1) fail($sformatf("%0d host frames sent, expected 1", host_frames_seen));
 
   // the model holds a cancel as sure only outside 40GBASE-R
-  finish_test({"orders_good orders_killed verdict_killed host_frames fire_outcomes", (mode == 2) ? "" : " cancels"});
+  finish_test({
+              "orders_good orders_killed verdict_killed host_frames fire_outcomes",
+              (mode == 2) ? "" : " cancels"
+              });
 endtask
 
 // a good order and a killed one, the short form of the kill test
@@ -518,7 +545,8 @@ task automatic test_latency();
     // TX request phase: cycles from the completing block to the next request
     foreach (tx_request_cycles[r]) begin
       if (tx_request_cycles[r] >= triggers[id].done_cycle) begin
-        if (tx_request_cycles[r] - triggers[id].done_cycle < 8) phases[tx_request_cycles[r] - triggers[id].done_cycle] = 1;
+        if (tx_request_cycles[r] - triggers[id].done_cycle < 8)
+          phases[tx_request_cycles[r]-triggers[id].done_cycle] = 1;
         break;
       end
     end
@@ -528,11 +556,14 @@ task automatic test_latency();
     compared_one(CMP_LATENCY_TARGET);
     if (latency > 16) fail($sformatf("latency %0d cycles over the target of 16", latency));
   end
-  $display("tb: latency %s over %0d orders at random TX request phases: min %0d, max %0d cycles (target 16)",
-           mode_name(), count, minimum, maximum);
-  foreach (histogram[i]) if (histogram[i] != 0) line = {line, $sformatf(" %0d:%0d", i, histogram[i])};
+  $display(
+      "tb: latency %s over %0d orders at random TX request phases: min %0d, max %0d cycles (target 16)",
+      mode_name(), count, minimum, maximum);
+  foreach (histogram[i])
+    if (histogram[i] != 0) line = {line, $sformatf(" %0d:%0d", i, histogram[i])};
   $display("tb: latency histogram (cycles:orders)%s, TX request phases seen %b", line, phases);
-  if (phases != ((mode == 1) ? 8'b011 : 8'b111)) fail("latency not measured at every TX request phase");
+  if (phases != ((mode == 1) ? 8'b011 : 8'b111))
+    fail("latency not measured at every TX request phase");
   check_latency_final(last, minimum, maximum, count);
   finish_test("orders_good latency_target latency_ports latency_regs");
 endtask
@@ -555,7 +586,8 @@ endtask
 // the testbench is the latest arrival up to the completing block, which is the stamp that the
 // completing slot must carry, so the registers must match it exactly.
 task automatic check_latency_registers(input int id, input longint latency, input longint minimum,
-                                       input longint maximum, input int orders, inout int mismatches);
+                                       input longint maximum, input int orders,
+                                       inout int mismatches);
   int unsigned data[4];
   reg_read(addr(R_LAT_LAST), data[0]);
   reg_read(addr(R_LAT_MIN), data[1]);
@@ -564,13 +596,25 @@ task automatic check_latency_registers(input int id, input longint latency, inpu
   compared_one(CMP_LATENCY_PORTS, 4);
   if (data[0] != latency || data[1] != minimum || data[2] != maximum || data[3] != orders) begin
     mismatches++;
-    fail($sformatf("latency registers after trigger %0d (PCS lane %0d): LAT_LAST %0d, LAT_MIN %0d, LAT_MAX %0d, LAT_COUNT %0d, measured %0d, %0d, %0d over %0d orders",
-                   id, triggers[id].done_lane, data[0], data[1], data[2], data[3], latency, minimum, maximum, orders));
+    fail($sformatf(
+         "latency registers after trigger %0d (PCS lane %0d): LAT_LAST %0d, LAT_MIN %0d, LAT_MAX %0d, LAT_COUNT %0d, measured %0d, %0d, %0d over %0d orders",
+         id,
+         triggers[id].done_lane,
+         data[0],
+         data[1],
+         data[2],
+         data[3],
+         latency,
+         minimum,
+         maximum,
+         orders
+         ));
   end
 endtask
 
 // the latency registers at the end of a latency test, against the count from the ports
-task automatic check_latency_final(input longint last, input longint minimum, input longint maximum, input int count);
+task automatic check_latency_final(input longint last, input longint minimum, input longint maximum,
+                                   input int count);
   int unsigned data;
   compared_one(CMP_LATENCY_PORTS, 4);
   reg_read(addr(R_LAT_LAST), data);
@@ -610,7 +654,8 @@ task automatic test_latency40();
   for (int i = 0; i < count; i++) begin
     int phase = -1;
     latency_lane_stagger(i);
-    id = trigger_frame(32'h3000 + i, $urandom_range(1, 0) ? 0 : 8 + 4 * $urandom_range(12, 0), 0, frame_id);
+    id = trigger_frame(32'h3000 + i, $urandom_range(1, 0) ? 0 : 8 + 4 * $urandom_range(12, 0), 0,
+                       frame_id);
     wait_lane_idle();
     await_order(id);
     settle(40 + $urandom_range(63, 0));
@@ -627,7 +672,8 @@ task automatic test_latency40();
         break;
       end
     end
-    if (phase >= 0 && phase < 3 && triggers[id].done_lane >= 0) phases[triggers[id].done_lane][phase] = 1;
+    if (phase >= 0 && phase < 3 && triggers[id].done_lane >= 0)
+      phases[triggers[id].done_lane][phase] = 1;
     marker_round = 0;
     foreach (tx40_marker_cycles[c]) begin
       if (tx40_marker_cycles[c] >= triggers[id].done_cycle && tx40_marker_cycles[c] <= triggers[id].start_cycle) begin
@@ -640,19 +686,33 @@ task automatic test_latency40();
     last = latency;
     compared_one(CMP_LATENCY_TARGET);
     if (latency > 16) begin
-      fail($sformatf("latency %0d cycles over the target of 16 (trigger cycle %0d, completing block on PCS lane %0d, TX phase %0d, %s TX marker round)",
-                     latency, triggers[id].done_cycle, triggers[id].done_lane, phase, marker_round ? "after a" : "no"));
+      fail($sformatf(
+           "latency %0d cycles over the target of 16 (trigger cycle %0d, completing block on PCS lane %0d, TX phase %0d, %s TX marker round)",
+           latency,
+           triggers[id].done_cycle,
+           triggers[id].done_lane,
+           phase,
+           marker_round ? "after a" : "no"
+           ));
     end
     check_latency_registers(id, latency, minimum, maximum, i + 1, register_mismatches);
   end
-  $display("tb: latency 40G over %0d orders: min %0d, max %0d cycles (target 16), %0d with a TX marker round before the start",
-           count, minimum, maximum, marker_next);
-  foreach (histogram[i]) if (histogram[i] != 0) line = {line, $sformatf(" %0d:%0d", i, histogram[i])};
-  $display("tb: latency histogram (cycles:orders)%s, TX phases per PCS lane %b %b %b %b, skews %0d %0d %0d %0d", line,
-           phases[0], phases[1], phases[2], phases[3], lane_skew[0], lane_skew[1], lane_skew[2], lane_skew[3]);
-  foreach (phases[l]) if (phases[l] != 3'b111) fail($sformatf("latency not measured at every TX phase with the completing block on PCS lane %0d", l));
+  $display(
+      "tb: latency 40G over %0d orders: min %0d, max %0d cycles (target 16), %0d with a TX marker round before the start",
+      count, minimum, maximum, marker_next);
+  foreach (histogram[i])
+    if (histogram[i] != 0) line = {line, $sformatf(" %0d:%0d", i, histogram[i])};
+  $display(
+      "tb: latency histogram (cycles:orders)%s, TX phases per PCS lane %b %b %b %b, skews %0d %0d %0d %0d",
+      line, phases[0], phases[1], phases[2], phases[3], lane_skew[0], lane_skew[1], lane_skew[2],
+      lane_skew[3]);
+  foreach (phases[l])
+    if (phases[l] != 3'b111)
+      fail($sformatf(
+           "latency not measured at every TX phase with the completing block on PCS lane %0d", l));
   if (marker_next == 0) fail("no order had a TX marker round between its trigger and its start");
-  $display("tb: latency registers checked after each of %0d orders, %0d mismatches", count, register_mismatches);
+  $display("tb: latency registers checked after each of %0d orders, %0d mismatches", count,
+           register_mismatches);
   check_latency_final(last, minimum, maximum, count);
   finish_test("orders_good latency_target latency_ports latency_regs");
 endtask
@@ -718,7 +778,9 @@ task automatic test_latency_fast40();
     if (tx_in_frame) fail($sformatf("TX busy before latency trigger %0d", i));
 
     head = $urandom_range(1, 0) ? 0 : 8 + 4 * $urandom_range(12, 0);
-    case ($urandom_range(2, 0))
+    case ($urandom_range(
+        2, 0
+    ))
       0: tail = 0;
       1: tail = 8 + $urandom_range(123, 0);
       default: tail = ORDER_BYTES - margin - 4;
@@ -734,7 +796,9 @@ task automatic test_latency_fast40();
     // from the delay between send and completing block that the last order showed.
     if (i % 3 != 0 && delay_base >= 0.0) begin
       real marker_at = real'(cycle) + real'(am_interval - tx40_rounds + 1) / tx_rate;
-      real send_at = marker_at - delay_base - real'(frame.fields_end[message]) / 12.5 - real'($urandom_range(16, 2));
+      real send_at = marker_at - delay_base - real'(frame.fields_end[message]) / 12.5 - real'($urandom_range(
+          16, 2
+      ));
       while (send_at < real'(cycle)) send_at += marker_period;
       while (real'(cycle) < send_at) @(posedge clk);
       timed++;
@@ -743,12 +807,16 @@ task automatic test_latency_fast40();
     sent_cycle = cycle;
     void'(send_feed(frame));
     count_feed(frame);
-    id = next_trigger - 1;
+    id   = next_trigger - 1;
     rest = frame.bytes.size() - frame.fields_end[message];
     if (rest < rest_least) rest_least = rest;
     if (rest > rest_most) rest_most = rest;
     if (rest + margin > ORDER_BYTES) begin
-      fail($sformatf("latency trigger %0d leaves %0d bytes after its fields, so the rule may defer it", id, rest));
+      fail($sformatf(
+           "latency trigger %0d leaves %0d bytes after its fields, so the rule may defer it",
+           id,
+           rest
+           ));
     end
 
     wait_lane_idle();
@@ -764,22 +832,28 @@ task automatic test_latency_fast40();
     // TX phase, and the round before the start round (rounds reach tx_block a cycle after their request)
     round_before = -1;
     foreach (tx_request_cycles[r]) begin
-      if (phase < 0 && tx_request_cycles[r] >= triggers[id].done_cycle) phase = tx_request_cycles[r] - triggers[id].done_cycle;
-      if (tx_request_cycles[r] + 1 < triggers[id].start_cycle) round_before = tx_request_cycles[r] + 1;
+      if (phase < 0 && tx_request_cycles[r] >= triggers[id].done_cycle)
+        phase = tx_request_cycles[r] - triggers[id].done_cycle;
+      if (tx_request_cycles[r] + 1 < triggers[id].start_cycle)
+        round_before = tx_request_cycles[r] + 1;
     end
-    if (phase >= 0 && phase < 3 && triggers[id].done_lane >= 0) phases[triggers[id].done_lane][phase] = 1;
+    if (phase >= 0 && phase < 3 && triggers[id].done_lane >= 0)
+      phases[triggers[id].done_lane][phase] = 1;
 
     marker_between = 0;
-    marker_before = 0;
+    marker_before  = 0;
     foreach (tx40_marker_cycles[c]) begin
-      if (tx40_marker_cycles[c] >= triggers[id].done_cycle && tx40_marker_cycles[c] <= triggers[id].start_cycle) marker_between = 1;
-      if (tx40_marker_cycles[c] == round_before && round_before >= triggers[id].done_cycle) marker_before = 1;
+      if (tx40_marker_cycles[c] >= triggers[id].done_cycle && tx40_marker_cycles[c] <= triggers[id].start_cycle)
+        marker_between = 1;
+      if (tx40_marker_cycles[c] == round_before && round_before >= triggers[id].done_cycle)
+        marker_before = 1;
     end
     marker_met += marker_between;
     if (marker_before) begin
       marker_next++;
       if (latency >= 0 && latency < 32) next_histogram[latency]++;
-      if (phase >= 0 && phase < 3 && triggers[id].done_lane >= 0) next_phases[triggers[id].done_lane][phase] = 1;
+      if (phase >= 0 && phase < 3 && triggers[id].done_lane >= 0)
+        next_phases[triggers[id].done_lane][phase] = 1;
     end
 
     if (latency < minimum) minimum = latency;
@@ -787,27 +861,49 @@ task automatic test_latency_fast40();
     last = latency;
     compared_one(CMP_LATENCY_TARGET);
     if (latency > 16) begin
-      fail($sformatf("latency %0d cycles over the target of 16 (trigger %0d completed in cycle %0d on PCS lane %0d, %0d bytes after its fields, TX phase %0d, %s)",
-                     latency, id, triggers[id].done_cycle, triggers[id].done_lane, rest, phase,
-                     marker_before ? "a TX marker round just before the start" : marker_between ? "a TX marker round before the start" : "no TX marker round"));
+      fail($sformatf(
+           "latency %0d cycles over the target of 16 (trigger %0d completed in cycle %0d on PCS lane %0d, %0d bytes after its fields, TX phase %0d, %s)",
+           latency,
+           id,
+           triggers[id].done_cycle,
+           triggers[id].done_lane,
+           rest,
+           phase,
+           marker_before ? "a TX marker round just before the start" : marker_between ? "a TX marker round before the start" : "no TX marker round"
+           ));
     end
     check_latency_registers(id, latency, minimum, maximum, i + 1, register_mismatches);
   end
 
-  foreach (histogram[i]) if (histogram[i] != 0) line = {line, $sformatf(" %0d:%0d", i, histogram[i])};
-  foreach (next_histogram[i]) if (next_histogram[i] != 0) next_line = {next_line, $sformatf(" %0d:%0d", i, next_histogram[i])};
-  $display("tb: latency 40G of orders that start at once, over %0d orders: min %0d, max %0d cycles (target 16)", count,
-           minimum, maximum);
-  $display("tb: %0d orders with a TX marker round between the completing block and the start, %0d with it in the round just before the start (%0d timed for one)",
-           marker_met, marker_next, timed);
-  $display("tb: latency histogram (cycles:orders)%s, TX phases per PCS lane %b %b %b %b, skews %0d %0d %0d %0d", line,
-           phases[0], phases[1], phases[2], phases[3], lane_skew[0], lane_skew[1], lane_skew[2], lane_skew[3]);
-  $display("tb: latency histogram with a TX marker round just before the start (cycles:orders)%s, TX phases per PCS lane %b %b %b %b",
-           next_line, next_phases[0], next_phases[1], next_phases[2], next_phases[3]);
-  $display("tb: bytes after the trigger fields %0d to %0d, margin %0d, F %0d", rest_least, rest_most, margin, ORDER_BYTES);
-  $display("tb: latency registers checked after each of %0d orders, %0d mismatches", count, register_mismatches);
-  foreach (phases[l]) if (phases[l] != 3'b111) fail($sformatf("latency not measured at every TX phase with the completing block on PCS lane %0d", l));
-  if (marker_next < count / 8) fail($sformatf("only %0d of %0d orders had a TX marker round just before the start", marker_next, count));
+  foreach (histogram[i])
+    if (histogram[i] != 0) line = {line, $sformatf(" %0d:%0d", i, histogram[i])};
+  foreach (next_histogram[i])
+    if (next_histogram[i] != 0)
+      next_line = {next_line, $sformatf(" %0d:%0d", i, next_histogram[i])};
+  $display(
+      "tb: latency 40G of orders that start at once, over %0d orders: min %0d, max %0d cycles (target 16)",
+      count, minimum, maximum);
+  $display(
+      "tb: %0d orders with a TX marker round between the completing block and the start, %0d with it in the round just before the start (%0d timed for one)",
+      marker_met, marker_next, timed);
+  $display(
+      "tb: latency histogram (cycles:orders)%s, TX phases per PCS lane %b %b %b %b, skews %0d %0d %0d %0d",
+      line, phases[0], phases[1], phases[2], phases[3], lane_skew[0], lane_skew[1], lane_skew[2],
+      lane_skew[3]);
+  $display(
+      "tb: latency histogram with a TX marker round just before the start (cycles:orders)%s, TX phases per PCS lane %b %b %b %b",
+      next_line, next_phases[0], next_phases[1], next_phases[2], next_phases[3]);
+  $display("tb: bytes after the trigger fields %0d to %0d, margin %0d, F %0d", rest_least,
+           rest_most, margin, ORDER_BYTES);
+  $display("tb: latency registers checked after each of %0d orders, %0d mismatches", count,
+           register_mismatches);
+  foreach (phases[l])
+    if (phases[l] != 3'b111)
+      fail($sformatf(
+           "latency not measured at every TX phase with the completing block on PCS lane %0d", l));
+  if (marker_next < count / 8)
+    fail($sformatf(
+         "only %0d of %0d orders had a TX marker round just before the start", marker_next, count));
   if ((next_phases[0] | next_phases[1] | next_phases[2] | next_phases[3]) != 3'b111) begin
     fail("orders with a TX marker round just before the start not seen at every TX phase");
   end
@@ -833,12 +929,21 @@ task automatic corner40(inout int unsigned instr);
     frame.add_filler(length - 54);
     void'(send_feed(frame, 0, 1));
     count_feed(frame);
-    if (frame.bytes.size() != length) fail($sformatf("boundary sweep frame of %0d bytes", frame.bytes.size()));
+    if (frame.bytes.size() != length)
+      fail($sformatf("boundary sweep frame of %0d bytes", frame.bytes.size()));
   end
   settle(200);
   read_counters();
   if (counter_delta(1) != 32 || counter_delta(2) != 0) begin
-    fail($sformatf("terminate-start sweep: RX_PASS %0d and RX_FAIL %0d of 32 frames", counter_delta(1), counter_delta(2)));
+    fail($sformatf(
+         "terminate-start sweep: RX_PASS %0d and RX_FAIL %0d of 32 frames",
+         counter_delta(
+             1
+         ),
+         counter_delta(
+             2
+         )
+         ));
   end
 
   // a start that closes a frame without its terminate, the new frame's data in the next block
@@ -852,7 +957,8 @@ task automatic corner40(inout int unsigned instr);
     arm(instr);
     id = trigger_frame(instr, 8 * (k % 3), 0, frame_id);
     settle(150);
-    expect_outcome(id, GOOD, $sformatf("trigger in the frame whose start closed an errored one, shift %0d", k));
+    expect_outcome(id, GOOD, $sformatf(
+                   "trigger in the frame whose start closed an errored one, shift %0d", k));
     instr++;
   end
 
@@ -882,7 +988,9 @@ task automatic corner40(inout int unsigned instr);
   expect_outcome(id, NONE | KILLED, "lock loss mid-frame");
   if (!frame_is_bad(frame_id)) fail("the header burst missed the frame");
   read_counters();
-  if (counter_delta(13 + least) != 1) fail($sformatf("LOCK_LOSS[%0d] moved by %0d after a header burst", least, counter_delta(13 + least)));
+  if (counter_delta(13 + least) != 1)
+    fail($sformatf(
+         "LOCK_LOSS[%0d] moved by %0d after a header burst", least, counter_delta(13 + least)));
   if (counter_delta(19) == 0) fail("ALIGN_LOSS did not move after a lane lost lock");
   instr++;
   arm(instr);
@@ -907,7 +1015,8 @@ task automatic corner40(inout int unsigned instr);
   settle();
   expect_outcome(id, NONE | KILLED, "two invalid headers in one beat");
   read_counters();
-  if (counter_delta(3) != 2) fail($sformatf("SYNC_HDR moved by %0d for two invalid headers in one beat", counter_delta(3)));
+  if (counter_delta(3) != 2)
+    fail($sformatf("SYNC_HDR moved by %0d for two invalid headers in one beat", counter_delta(3)));
   instr++;
   // both lanes' last blocks in the same cycle, so that both time out together
   counter_delta_start();
@@ -922,8 +1031,11 @@ task automatic corner40(inout int unsigned instr);
   settle();
   wait_lock();
   read_counters();
-  if (counter_delta(17) != 2) fail($sformatf("RX_TIMEOUT moved by %0d when two lanes lost signal together", counter_delta(17)));
-  if (counter_delta(14) != 1 || counter_delta(16) != 1) fail("LOCK_LOSS misses a lane that lost signal");
+  if (counter_delta(17) != 2)
+    fail($sformatf("RX_TIMEOUT moved by %0d when two lanes lost signal together", counter_delta(17)
+         ));
+  if (counter_delta(14) != 1 || counter_delta(16) != 1)
+    fail("LOCK_LOSS misses a lane that lost signal");
   arm(instr);
   id = trigger_frame(instr, 24, 0, frame_id);
   settle();
@@ -935,14 +1047,17 @@ task automatic corner40(inout int unsigned instr);
   u_lane2.markers_to_spoil = 3;
   repeat (5 * (am_interval + 1) * 3) @(posedge clk);
   read_counters();
-  if (counter_delta(18) != 0) fail($sformatf("AM_LOCK_LOSS moved by %0d after three missed markers", counter_delta(18)));
+  if (counter_delta(18) != 0)
+    fail($sformatf("AM_LOCK_LOSS moved by %0d after three missed markers", counter_delta(18)));
   counter_delta_start();
   u_lane2.markers_to_spoil = 4;
   repeat (6 * (am_interval + 1) * 3) @(posedge clk);
   wait_lock();
   read_counters();
-  if (counter_delta(18) != 1) fail($sformatf("AM_LOCK_LOSS moved by %0d after four missed markers", counter_delta(18)));
-  if (counter_delta(19) != 1) fail($sformatf("ALIGN_LOSS moved by %0d after a marker lock loss", counter_delta(19)));
+  if (counter_delta(18) != 1)
+    fail($sformatf("AM_LOCK_LOSS moved by %0d after four missed markers", counter_delta(18)));
+  if (counter_delta(19) != 1)
+    fail($sformatf("ALIGN_LOSS moved by %0d after a marker lock loss", counter_delta(19)));
   arm(instr);
   id = trigger_frame(instr, 24, 0, frame_id);
   settle();
@@ -955,7 +1070,8 @@ task automatic corner40(inout int unsigned instr);
   repeat (3 * (am_interval + 1)) @(posedge clk);
   read_counters();
   for (int l = 0; l < 4; l++) begin
-    if (counter_delta(20 + l) != 1) fail($sformatf("BIP[%0d] moved by %0d after one BIP error", l, counter_delta(20 + l)));
+    if (counter_delta(20 + l) != 1)
+      fail($sformatf("BIP[%0d] moved by %0d after one BIP error", l, counter_delta(20 + l)));
   end
 endtask
 
@@ -968,7 +1084,8 @@ endtask
 // number of blocks, and check that they stay in step on the same round.
 function automatic bit lanes_match();
   longint round0 = (u_lane0.last_index - u_lane0.source_base) / 4;
-  if (u_lane1.valid != u_lane0.valid || u_lane2.valid != u_lane0.valid || u_lane3.valid != u_lane0.valid) return 0;
+  if (u_lane1.valid != u_lane0.valid || u_lane2.valid != u_lane0.valid || u_lane3.valid != u_lane0.valid)
+    return 0;
   if ((u_lane1.last_index - u_lane0.source_base) / 4 != round0) return 0;
   if ((u_lane2.last_index - u_lane0.source_base) / 4 != round0) return 0;
   return (u_lane3.last_index - u_lane0.source_base) / 4 == round0;
@@ -976,10 +1093,11 @@ endfunction
 
 task automatic lanes_in_step();
   real lowest;
-  int steady;
+  int  steady;
   for (int tries = 0; tries < 2000; tries++) begin
     after_edge();
-    if (lane_ticks[1] != lane_ticks[0] || lane_ticks[2] != lane_ticks[0] || lane_ticks[3] != lane_ticks[0]) continue;
+    if (lane_ticks[1] != lane_ticks[0] || lane_ticks[2] != lane_ticks[0] || lane_ticks[3] != lane_ticks[0])
+      continue;
     lowest = u_lane0.credit;
     if (u_lane1.credit < lowest) lowest = u_lane1.credit;
     if (u_lane2.credit < lowest) lowest = u_lane2.credit;
@@ -1006,7 +1124,8 @@ function automatic feed_frame sized_trigger_frame(input int unsigned instr, inpu
   frame.add_trigger(instr, 0, 50);
   frame.add_filler(length - 74);
   frame.build();
-  if (frame.bytes.size() != length) fail($sformatf("trigger frame of %0d bytes, wanted %0d", frame.bytes.size(), length));
+  if (frame.bytes.size() != length)
+    fail($sformatf("trigger frame of %0d bytes, wanted %0d", frame.bytes.size(), length));
   return frame;
 endfunction
 
@@ -1028,19 +1147,61 @@ function automatic int unsigned beats_of(input int kind);
 endfunction
 
 task automatic check_beat(input string label, input int kind, input int unsigned count_before);
-  string names[3] = '{"a close with the new frame at beat byte 8", "a close with the new frame at beat byte 12",
-                      "a frame opening and ending"};
-  if (beats_of(kind) != count_before + 1) fail($sformatf("%s: %0d beats with %s, expected one", label, beats_of(kind) - count_before, names[kind]));
+  string names[3] = '{
+      "a close with the new frame at beat byte 8",
+      "a close with the new frame at beat byte 12",
+      "a frame opening and ending"
+  };
+  if (beats_of(kind) != count_before + 1)
+    fail($sformatf(
+         "%s: %0d beats with %s, expected one", label, beats_of(kind) - count_before, names[kind]));
 endtask
 
-task automatic check_deltas(input string label, input int frames_delta, input int pass_delta, input int fail_delta,
-                            input int sequence_delta, input int pcs_delta, input int runt_delta);
+task automatic check_deltas(input string label, input int frames_delta, input int pass_delta,
+                            input int fail_delta, input int sequence_delta, input int pcs_delta,
+                            input int runt_delta);
   read_counters();
-  if (counter_delta(0) != frames_delta || counter_delta(1) != pass_delta || counter_delta(2) != fail_delta
-      || counter_delta(5) != sequence_delta || counter_delta(6) != pcs_delta || counter_delta(10) != runt_delta) begin
-    fail($sformatf("%s: RX_FRAMES %0d, RX_PASS %0d, RX_FAIL %0d, SEQUENCE %0d, FRAME_PCS %0d, RUNT %0d, expected %0d %0d %0d %0d %0d %0d",
-                   label, counter_delta(0), counter_delta(1), counter_delta(2), counter_delta(5), counter_delta(6),
-                   counter_delta(10), frames_delta, pass_delta, fail_delta, sequence_delta, pcs_delta, runt_delta));
+  if (counter_delta(
+          0
+      ) != frames_delta || counter_delta(
+          1
+      ) != pass_delta || counter_delta(
+          2
+      ) != fail_delta || counter_delta(
+          5
+      ) != sequence_delta || counter_delta(
+          6
+      ) != pcs_delta || counter_delta(
+          10
+      ) != runt_delta) begin
+    fail($sformatf(
+         "%s: RX_FRAMES %0d, RX_PASS %0d, RX_FAIL %0d, SEQUENCE %0d, FRAME_PCS %0d, RUNT %0d, expected %0d %0d %0d %0d %0d %0d",
+         label,
+         counter_delta(
+             0
+         ),
+         counter_delta(
+             1
+         ),
+         counter_delta(
+             2
+         ),
+         counter_delta(
+             5
+         ),
+         counter_delta(
+             6
+         ),
+         counter_delta(
+             10
+         ),
+         frames_delta,
+         pass_delta,
+         fail_delta,
+         sequence_delta,
+         pcs_delta,
+         runt_delta
+         ));
   end
 endtask
 
@@ -1071,8 +1232,12 @@ task automatic test_boundary40();
   // (four idles first) at beat byte 12.
   for (int lane4 = 0; lane4 < 2; lane4++) begin
     foreach (cut_lengths[c]) begin
-      label = $sformatf("%s start closing a frame of %0d bytes on PCS lane %0d", lane4 ? "0x33" : "0x78",
-                        cut_lengths[c], (c == 2) ? 2 : 0);
+      label = $sformatf(
+          "%s start closing a frame of %0d bytes on PCS lane %0d",
+          lane4 ? "0x33" : "0x78",
+          cut_lengths[c],
+          (c == 2) ? 2 : 0
+      );
       arm(instr);
       arm(instr + 1);
       wait_dealer_idle();
@@ -1103,8 +1268,12 @@ task automatic test_boundary40();
     for (int start_lane = 1; start_lane < 4; start_lane += 2) begin
       for (int tail = 0; tail < 8; tail++) begin
         int length = (lane4 ? 4 : 8) + tail;
-        label = $sformatf("%0d-byte frame after a %s start on PCS lane %0d", length, lane4 ? "0x33" : "0x78",
-                          start_lane);
+        label = $sformatf(
+            "%0d-byte frame after a %s start on PCS lane %0d",
+            length,
+            lane4 ? "0x33" : "0x78",
+            start_lane
+        );
         arm(instr);
         wait_dealer_idle();
         counter_delta_start();
@@ -1194,7 +1363,11 @@ task automatic test_prefcs();
   bring_up(60);
   load_template(1, 256);
   for (int template_index = 0; template_index < 2; template_index++) begin
-    for (int distance = 64; distance <= 1426; distance = (distance + 42 > 1426 && distance != 1426) ? 1426 : distance + 42) begin
+    for (
+        int distance = 64;
+        distance <= 1426;
+        distance = (distance + 42 > 1426 && distance != 1426) ? 1426 : distance + 42
+    ) begin
       // frame of 1,500 bytes whose trigger fields end this many bytes before the FCS
       fields_end = 1496 - distance;
       message_start = fields_end - MSG_TRIGGER_LEN;
@@ -1209,24 +1382,33 @@ task automatic test_prefcs();
       frame_id = send_feed(frame);
       count_feed(frame);
       id = next_trigger - 1;
-      if (frame.bytes.size() != 1500) fail($sformatf("sweep frame of %0d bytes", frame.bytes.size()));
+      if (frame.bytes.size() != 1500)
+        fail($sformatf("sweep frame of %0d bytes", frame.bytes.size()));
       settle(200);
       if (outcome(id) != 1) begin
-        fail($sformatf("pre-FCS sweep, template %0d, %0d bytes before the FCS: no good order", template_index,
-                       distance));
+        fail($sformatf(
+             "pre-FCS sweep, template %0d, %0d bytes before the FCS: no good order",
+             template_index,
+             distance
+             ));
       end else begin
         int lead = frames[frame_id].fcs_cycle - triggers[id].start_cycle;
         if (lead < worst) worst = lead;
         if (lead <= 0) begin
           misses++;
-          fail($sformatf("pre-FCS sweep, template %0d, trigger %0d bytes before the FCS: start %0d cycles after the FCS block",
-                         template_index, distance, -lead));
+          fail($sformatf(
+               "pre-FCS sweep, template %0d, trigger %0d bytes before the FCS: start %0d cycles after the FCS block",
+               template_index,
+               distance,
+               -lead
+               ));
         end
       end
       instr++;
     end
   end
-  $display("tb: pre-FCS sweep 10G: %0d positions, %0d late, smallest lead %0d cycles", instr - 32'h4000, misses, worst);
+  $display("tb: pre-FCS sweep 10G: %0d positions, %0d late, smallest lead %0d cycles",
+           instr - 32'h4000, misses, worst);
   finish_test("orders_good trigger_cycles");
 endtask
 
@@ -1258,14 +1440,16 @@ task automatic test_b2b();
     end
     void'(send_feed(frame, 0, (i < 400) ? 12 : 1));
     count_feed(frame);
-    if (i % 4 != 3 && frame.bytes.size() != 64) fail($sformatf("b2b frame of %0d bytes", frame.bytes.size()));
+    if (i % 4 != 3 && frame.bytes.size() != 64)
+      fail($sformatf("b2b frame of %0d bytes", frame.bytes.size()));
     frames_sent++;
   end
   settle(500);
   read_counters();
-  $display("tb: back-to-back %s: %0d frames, RX_PASS %0d, FEED_FRAMES %0d, MSG_MATCH %0d, LOOKUPS %0d, SEQ_GAP %0d",
-           mode_name(), frames_sent, counter_delta(1), counter_delta(42), counter_delta(30), counter_delta(43),
-           counter_delta(28));
+  $display(
+      "tb: back-to-back %s: %0d frames, RX_PASS %0d, FEED_FRAMES %0d, MSG_MATCH %0d, LOOKUPS %0d, SEQ_GAP %0d",
+      mode_name(), frames_sent, counter_delta(1), counter_delta(42), counter_delta(30),
+      counter_delta(43), counter_delta(28));
   if (counter_delta(1) != frames_sent) fail("RX_PASS misses frames");
   if (counter_delta(42) != frames_sent) fail("FEED_FRAMES misses frames");
   if (counter_delta(30) != matched || counter_delta(43) != matched) fail("messages missed");
@@ -1284,8 +1468,8 @@ endtask
 // after its first trigger kills an order that is already on the wire.
 localparam int NOISE_SPECULATIVE_MIN = 50;
 
-function automatic feed_frame noise_long_frame(ref int unsigned pool[$], ref int unsigned big_pool[$],
-                                               ref int unsigned used[$]);
+function automatic feed_frame noise_long_frame(
+    ref int unsigned pool[$], ref int unsigned big_pool[$], ref int unsigned used[$]);
   feed_frame frame = new_feed(2);
   int target = 700 + $urandom_range(600, 0);
   int length = 0;
@@ -1312,7 +1496,8 @@ function automatic feed_frame noise_long_frame(ref int unsigned pool[$], ref int
   if (place >= 2) begin
     int unsigned instr;
     bit found = 1;
-    if (used.size() == 0 && big_pool.size() > 4 && $urandom_range(7, 0) != 0) instr = big_pool.pop_front();
+    if (used.size() == 0 && big_pool.size() > 4 && $urandom_range(7, 0) != 0)
+      instr = big_pool.pop_front();
     else if (pool.size() > 8) instr = pool.pop_front();
     else found = 0;
     if (found) begin
@@ -1407,7 +1592,10 @@ task automatic test_noise();
         frame = noise_long_frame(pool, big_pool, used);
         frame_id = send_feed(frame);
         count_feed(frame);
-        if (frame.bytes.size() > 1522) fail($sformatf("long noise frame %0d of %0d bytes is over MAX_FRAME", frame_id, frame.bytes.size()));
+        if (frame.bytes.size() > 1522)
+          fail($sformatf(
+               "long noise frame %0d of %0d bytes is over MAX_FRAME", frame_id, frame.bytes.size()
+               ));
         foreach (used[u]) begin
           rearm_instr.push_back(used[u]);
           rearm_cycle.push_back(cycle + 600 + frame.bytes.size());
@@ -1433,7 +1621,7 @@ task automatic test_noise();
   join
   settle(1000);
   if (mode == 2) lanes_noise(0.0, 0.0, 0.01, 100.0, 0.0);
-  u_lane0.header_error_rate = 0.0;
+  u_lane0.header_error_rate  = 0.0;
   u_lane0.payload_error_rate = 0.0;
   drain();
 
@@ -1445,8 +1633,8 @@ task automatic test_noise();
     int f = triggers[t].frame;
     bit early;
     if (triggers[t].orders == 0) continue;
-    early = frames.exists(f) && frames[f].end_cycle >= 0
-            && triggers[t].start_cycle <= frames[f].end_cycle + ((mode == 2) ? 5 : 4);
+    early = frames.exists(f) && frames[f].end_cycle >= 0 &&
+        triggers[t].start_cycle <= frames[f].end_cycle + ((mode == 2) ? 5 : 4);
     if (triggers[t].killed && !frame_is_bad(f)) good_killed++;
     else if (triggers[t].killed) begin
       if (early) early_killed++;
@@ -1464,23 +1652,33 @@ task automatic test_noise();
     $display("tb: noise 40G: %0d line errors on four lanes, %0d markers hit", lane_errors(),
              u_lane0.markers_hit + u_lane1.markers_hit + u_lane2.markers_hit + u_lane3.markers_hit);
   end
-  $display("tb: noise %s at %g per block: %0d frames (%0d long) in %0d cycles, %0d hit, %0d triggers, %0d header and %0d payload errors, %0d good and %0d killed orders",
-           mode_name(), rate, frame_count + long_count, long_count, cycle, hit, triggered, u_lane0.header_errors,
-           u_lane0.payload_errors, orders_good, orders_killed);
+  $display(
+      "tb: noise %s at %g per block: %0d frames (%0d long) in %0d cycles, %0d hit, %0d triggers, %0d header and %0d payload errors, %0d good and %0d killed orders",
+      mode_name(), rate, frame_count + long_count, long_count, cycle, hit, triggered,
+      u_lane0.header_errors, u_lane0.payload_errors, orders_good, orders_killed);
   $display("tb: noise: %0d killed orders carried fields changed by noise", noise_orders);
-  $display("tb: noise orders started before their verdict: %0d killed on hit frames, %0d passed; %0d cancelled (CANCEL)",
-           early_killed, early_passed, cancelled);
-  $display("tb: noise orders started later: %0d killed on hit frames, %0d passed; %0d killed on good frames",
-           late_killed, late_passed, good_killed);
+  $display(
+      "tb: noise orders started before their verdict: %0d killed on hit frames, %0d passed; %0d cancelled (CANCEL)",
+      early_killed, early_passed, cancelled);
+  $display(
+      "tb: noise orders started later: %0d killed on hit frames, %0d passed; %0d killed on good frames",
+      late_killed, late_passed, good_killed);
   if (long_count > 0 && early_killed < NOISE_SPECULATIVE_MIN) begin
-    fail($sformatf("only %0d orders started before their verdict and were killed, fewer than %0d", early_killed,
-                   NOISE_SPECULATIVE_MIN));
+    fail($sformatf(
+         "only %0d orders started before their verdict and were killed, fewer than %0d",
+         early_killed,
+         NOISE_SPECULATIVE_MIN
+         ));
   end
   if (long_count > 0 && early_passed < NOISE_SPECULATIVE_MIN) begin
-    fail($sformatf("only %0d orders started before their verdict and passed, fewer than %0d", early_passed,
-                   NOISE_SPECULATIVE_MIN));
+    fail($sformatf(
+         "only %0d orders started before their verdict and passed, fewer than %0d",
+         early_passed,
+         NOISE_SPECULATIVE_MIN
+         ));
   end
-  finish_test({"orders_good orders_killed verdicts copy_flags_failed", (mode == 2) ? "" : " cancels"});
+  finish_test({"orders_good orders_killed verdicts copy_flags_failed", (mode == 2) ? "" : " cancels"
+              });
 endtask
 
 //----------------------------------------------------------------------------------------------
@@ -1525,10 +1723,12 @@ task automatic test_corner();
       frame.add_filler(r - 4);
       void'(send_feed(frame, 0, 12 + (r % 4)));
       count_feed(frame);
-      if (frame.bytes.size() != length) fail($sformatf("terminate sweep frame of %0d bytes", frame.bytes.size()));
+      if (frame.bytes.size() != length)
+        fail($sformatf("terminate sweep frame of %0d bytes", frame.bytes.size()));
       id = next_trigger - 1;
       settle(60);
-      if (outcome(id) != 1) fail($sformatf("terminate sweep: %0d bytes, R %0d: outcome %0d", length, r, outcome(id)));
+      if (outcome(id) != 1)
+        fail($sformatf("terminate sweep: %0d bytes, R %0d: outcome %0d", length, r, outcome(id)));
       instr++;
     end
   end
@@ -1564,7 +1764,15 @@ task automatic test_corner();
     end
     read_counters();
     if (counter_delta(28) != 1 || counter_delta(29) != 1) begin
-      fail($sformatf("sequence: SEQ_GAP %0d and SEQ_DUP %0d, expected one each", counter_delta(28), counter_delta(29)));
+      fail($sformatf(
+           "sequence: SEQ_GAP %0d and SEQ_DUP %0d, expected one each",
+           counter_delta(
+               28
+           ),
+           counter_delta(
+               29
+           )
+           ));
     end
     reg_expect(addr(R_SEQ_EXPECTED, 5), 32'h12, "SEQ_EXPECTED[5]");
     reg_read(addr(R_SEQ_VALID, 0), data);
@@ -1628,10 +1836,12 @@ task automatic test_corner();
   frame.vlan_tags = 1;
   frame.pad_to = 64;
   void'(send_feed(frame));
-  if (frame.bytes.size() != 68) fail($sformatf("tagged short frame of %0d bytes", frame.bytes.size()));
+  if (frame.bytes.size() != 68)
+    fail($sformatf("tagged short frame of %0d bytes", frame.bytes.size()));
   settle();
   read_counters();
-  if (counter_delta(1) != 1 || counter_delta(2) != 0) fail("tagged short frame of 68 bytes does not pass");
+  if (counter_delta(1) != 1 || counter_delta(2) != 0)
+    fail("tagged short frame of 68 bytes does not pass");
 
   // a second enabled template of the same type, laid out otherwise, is not used
   reg_write(addr(R_MT_OFFSETS, 5), 30 | (40 << 8) | (5 << 16));
@@ -1664,7 +1874,11 @@ task automatic test_corner();
     wait_status_clear(STATUS_TT_BUSY, "TT_BUSY");
     settle();
     if (triggers[id].orders + triggers[id+1].orders != 1) begin
-      fail($sformatf("WRITE_KEEP race at offset %0d: %0d orders", offset, triggers[id].orders + triggers[id+1].orders));
+      fail($sformatf(
+           "WRITE_KEEP race at offset %0d: %0d orders",
+           offset,
+           triggers[id].orders + triggers[id+1].orders
+           ));
     end
   end
   table_command(instr, OP_READ);
@@ -1711,7 +1925,8 @@ task automatic test_los();
   if (host_frames_seen != host_before + 1) fail("host frame not sent after loss of signal");
 
   read_counters();
-  if (counter_value[17] != 1) fail($sformatf("RX_TIMEOUT %0d after one loss of signal", counter_value[17]));
+  if (counter_value[17] != 1)
+    fail($sformatf("RX_TIMEOUT %0d after one loss of signal", counter_value[17]));
   u_lane0.signal_lost = 0;
   settle();
   wait_lock();
@@ -1773,7 +1988,8 @@ task automatic test_host();
     end
   join
   settle(3000);
-  for (int i = 0; i < 24; i++) expect_outcome(next_trigger - 24 + i, GOOD, "order among host frames");
+  for (int i = 0; i < 24; i++)
+    expect_outcome(next_trigger - 24 + i, GOOD, "order among host frames");
 
   // the template written during host traffic sends its order intact
   arm(instr + 100, 5);
@@ -1781,7 +1997,8 @@ task automatic test_host();
   settle();
   expect_outcome(id, GOOD, "order of a template written while host frames were sent");
   if (host_frames_seen != expected_sent) begin
-    fail($sformatf("%0d host frames sent, %0d expected under the cap", host_frames_seen, expected_sent));
+    fail($sformatf(
+         "%0d host frames sent, %0d expected under the cap", host_frames_seen, expected_sent));
   end
 
   // host TX disabled drops frames, and setting it mid-frame drops that frame too
@@ -1799,7 +2016,8 @@ task automatic test_host();
     host_send(host);
     settle(1000);
     if (host_frames_seen != seen_before + 1) begin
-      fail($sformatf("%0d host frames sent around HOST_TX_EN, expected 1", host_frames_seen - seen_before));
+      fail($sformatf(
+           "%0d host frames sent around HOST_TX_EN, expected 1", host_frames_seen - seen_before));
     end
 
     // a beat whose tkeep has a hole aborts its frame
@@ -1820,7 +2038,7 @@ task automatic test_host();
     count_feed(frame);
   end
   settle(200);
-  copy_hold = 0;
+  copy_hold  = 0;
   copy_stall = 0.0;
   settle(2000);
 
@@ -1865,10 +2083,12 @@ task automatic test_host_cap();
   settle(3000);
 
   if (host_frames_seen != seen_before + 2) begin
-    fail($sformatf("%0d host frames sent around the cap, expected 2", host_frames_seen - seen_before));
+    fail($sformatf("%0d host frames sent around the cap, expected 2", host_frames_seen - seen_before
+         ));
   end
   read_counters();
-  if (counter_delta(38) != 2) fail($sformatf("HOST_OVER_CAP moved by %0d, expected 2", counter_delta(38)));
+  if (counter_delta(38) != 2)
+    fail($sformatf("HOST_OVER_CAP moved by %0d, expected 2", counter_delta(38)));
   finish_test();
 endtask
 
@@ -1890,7 +2110,8 @@ task automatic test_reset();
   fork
     begin
       for (int i = 0; i < 8; i++) begin
-        id = trigger_frame(instr + i, 8 * $urandom_range(40, 0), 8 * $urandom_range(20, 0), frame_id);
+        id = trigger_frame(instr + i, 8 * $urandom_range(40, 0), 8 * $urandom_range(20, 0),
+                           frame_id);
         repeat ($urandom_range(120, 20)) @(posedge clk);
       end
     end
@@ -1987,7 +2208,8 @@ task automatic test_hitless();
   fork
     begin
       foreach (fire_instr[i]) begin
-        id = trigger_frame(fire_instr[i], 8 * $urandom_range(10, 0), 8 * $urandom_range(10, 0), frame_id);
+        id = trigger_frame(fire_instr[i], 8 * $urandom_range(10, 0), 8 * $urandom_range(10, 0),
+                           frame_id);
         repeat ($urandom_range(80, 10)) @(posedge clk);
       end
       traffic_done = 1;
@@ -1996,7 +2218,9 @@ task automatic test_hitless();
       while (!traffic_done) begin
         int i = $urandom_range(31, 0);
         neighbour = fire_instr[i] ^ 32'h401;
-        case ($urandom_range(3, 0))
+        case ($urandom_range(
+            3, 0
+        ))
           0: table_command(neighbour, OP_WRITE_KEEP, 0, 10, $urandom, 0, 1);
           1: table_command(neighbour, OP_DISARM, 0, 10, 0, 0, 1);
           2: table_command(neighbour, OP_WRITE_DISARM, 1, 20, 64'h7FFF_FFFF_FFFF_FFFF, 0, 1);
@@ -2013,7 +2237,8 @@ task automatic test_hitless();
     end
   join
   settle(1000);
-  for (int i = 0; i < 32; i++) expect_outcome(next_trigger - 32 + i, GOOD, "trigger under table updates");
+  for (int i = 0; i < 32; i++)
+    expect_outcome(next_trigger - 32 + i, GOOD, "trigger under table updates");
   foreach (fire_instr[i]) begin
     table_command(fire_instr[i], OP_READ);
     reg_expect(addr(R_TT_RARM), 0, "arm after its fire");
@@ -2025,11 +2250,12 @@ endtask
 // register map rules
 //----------------------------------------------------------------------------------------------
 
-task automatic reg_write_resp(input int unsigned address, input int unsigned data, input bit [3:0] strb,
-                              input int expected_resp, input string name);
+task automatic reg_write_resp(input int unsigned address, input int unsigned data,
+                              input bit [3:0] strb, input int expected_resp, input string name);
   reg_write(address, data, strb);
   compared_one(CMP_WRITE_RESP_EXPECT);
-  if (bresp_seen != expected_resp) fail($sformatf("%s: write answered %0d, expected %0d", name, bresp_seen, expected_resp));
+  if (bresp_seen != expected_resp)
+    fail($sformatf("%s: write answered %0d, expected %0d", name, bresp_seen, expected_resp));
 endtask
 
 task automatic test_regs();
@@ -2048,7 +2274,8 @@ task automatic test_regs();
   reg_expect(addr(R_ID), tb_reg_const(0), "ID after a write");
   reg_write_resp(32'h0038, 32'h1, 4'hF, 2, "write to an unmapped address");
   reg_read(32'h0038, data);
-  if (rresp_seen != 2 || data != 0) fail($sformatf("unmapped read gives %h with response %0d", data, rresp_seen));
+  if (rresp_seen != 2 || data != 0)
+    fail($sformatf("unmapped read gives %h with response %0d", data, rresp_seen));
   reg_read(32'h20B0, data);
   if (rresp_seen != 0 || data != 0) fail("reserved counter address is not zero with OKAY");
   reg_read(32'h7FFC, data);
@@ -2103,7 +2330,8 @@ task automatic test_regs();
     reg_expect(addr(R_AM_INTERVAL), am_interval, "AM_INTERVAL with bits above 15");
     reg_expect(addr(R_FLAGS), 0, "FLAGS after marker writes while disabled");
     reg_read(addr(R_STATUS), data);
-    if (data[9:8] != 2'b11 || data[7:4] != 4'hF) fail($sformatf("STATUS %h: the lanes lost alignment over an unused BIP_POS bit", data));
+    if (data[9:8] != 2'b11 || data[7:4] != 4'hF)
+      fail($sformatf("STATUS %h: the lanes lost alignment over an unused BIP_POS bit", data));
     enable();
   end
 
@@ -2116,7 +2344,8 @@ task automatic test_regs();
   reg_read(addr(R_MT_TYPE, 1), data);
   if (data[31]) fail("MT_TYPE enabled with offsets that break the rule");
   reg_write(addr(R_TD_HDR, 0), 32'h0000_2210);
-  reg_expect(addr(R_TD_HDR, 0), ORDER_IP_OFF | (ORDER_UDP_OFF << 8), "TD_HDR of an enabled template");
+  reg_expect(addr(R_TD_HDR, 0), ORDER_IP_OFF | (ORDER_UDP_OFF << 8),
+             "TD_HDR of an enabled template");
   reg_write(addr(R_TD_CTRL, 2), 32'h0010_0000);
   reg_expect(addr(R_TD_CTRL, 2), 60 << 16, "TD_CTRL with LENGTH 16");
   reg_write(addr(R_TR_CMD), 32'h100);
@@ -2153,7 +2382,9 @@ task automatic test_regs();
   settle();
   expect_outcome(id, GOOD, "order of a template rewritten while it waited");
   reg_expect(addr(R_TD_STATUS, 1), 0, "TD_STATUS[1] after the order");
-  reg_write(addr(R_TD_OFFSETS, 1), ORDER_PRICE_OFF | (ORDER_QTY_OFF << 8) | (ORDER_INSTR_OFF << 16) | (ORDER_SEQ_OFF << 24));
+  reg_write(
+      addr(R_TD_OFFSETS, 1),
+      ORDER_PRICE_OFF | (ORDER_QTY_OFF << 8) | (ORDER_INSTR_OFF << 16) | (ORDER_SEQ_OFF << 24));
   reg_read(addr(R_FLAGS), data);
   if (data[2]) fail("TD_OFFSETS write refused once the template was idle");
 
@@ -2175,7 +2406,7 @@ task automatic test_regs();
   reg_expect(addr(R_TD_SEQ, 0), 32'h1000_0001, "TD_SEQ after one order");
   finish_counters_check();
   reg_write(addr(R_CMD), 1);
-  orders_good = 0;
+  orders_good   = 0;
   orders_killed = 0;
   reg_expect(addr(R_LAT_MIN), 32'hFFFF_FFFF, "LAT_MIN after the clear");
   reg_expect(addr(R_LAT_COUNT), 0, "LAT_COUNT after the clear");
@@ -2251,10 +2482,16 @@ task automatic test_random();
           if (choice < 5 && pool.size() > 12) begin
             int unsigned instr = pool.pop_front();
             int unsigned quantity = $urandom_range(60, 1);
-            case ($urandom_range(2, 0))
-              0: frame.add_trigger_at(8'h41, MSG_INSTR_OFF, MSG_PRICE_OFF, MSG_QTY_OFF, instr, quantity, 20 + $urandom_range(8, 0));
-              1: frame.add_trigger_at(8'h42, 12, 3, 16, instr, quantity, 20 + $urandom_range(12, 0));
-              default: frame.add_trigger_at(8'h43, 30, 40, 5, instr, quantity, 48 + $urandom_range(4, 0));
+            case ($urandom_range(
+                2, 0
+            ))
+              0:
+              frame.add_trigger_at(8'h41, MSG_INSTR_OFF, MSG_PRICE_OFF, MSG_QTY_OFF, instr,
+                                   quantity, 20 + $urandom_range(8, 0));
+              1:
+              frame.add_trigger_at(8'h42, 12, 3, 16, instr, quantity, 20 + $urandom_range(12, 0));
+              default:
+              frame.add_trigger_at(8'h43, 30, 40, 5, instr, quantity, 48 + $urandom_range(4, 0));
             endcase
             if ($urandom_range(29, 0) == 0) frame.messages[frame.messages.size()-1].length = 12;
             rearm_instr.push_back(instr);
@@ -2294,9 +2531,19 @@ task automatic test_random();
           17: frame.add_filler(1100);
           default: ;
         endcase
-        kinds[(kind < 17) ? kind / 3 : 7]++;
-        void'(send_feed(frame, (kind < 10 && kind != 8 && kind != 9) || kind == 17,
-                        ($urandom_range(3, 0) == 0) ? $urandom_range(11, 1) : 12 + $urandom_range(8, 0), not_feed));
+        kinds[(kind<17)?kind/3 : 7]++;
+        void'(send_feed(
+            frame,
+            (kind < 10 && kind != 8 && kind != 9) || kind == 17,
+            ($urandom_range(
+                3, 0
+            ) == 0) ? $urandom_range(
+                11, 1
+            ) : 12 + $urandom_range(
+                8, 0
+            ),
+            not_feed
+        ));
         if (frame.channel < 64 && kind != 15) count_feed(frame);
       end
       traffic_done = 1;
@@ -2334,7 +2581,9 @@ task automatic run_test(input string name);
     "smoke": test_smoke();
     "kill": test_kill();
     "kill-smoke": test_kill_smoke();
-    "latency": if (mode == 2) test_latency40(); else test_latency();
+    "latency":
+    if (mode == 2) test_latency40();
+    else test_latency();
     "latency-fast": test_latency_fast40();
     "modes": test_modes();
     "prefcs": test_prefcs();
@@ -2414,8 +2663,8 @@ task automatic test_skew_edge();
   foreach (lane_skew[k]) if (lane_skew[k] > lane_skew[latest]) latest = k;
   bound_met = am_interval + 1 > 40 + lane_skew[latest];
   allow_good_kill = !bound_met;
-  $display("tb: skew edge: AM_INTERVAL %0d, largest skew %0d blocks on lane %0d, bound %s", am_interval,
-           lane_skew[latest], latest, bound_met ? "met" : "not met");
+  $display("tb: skew edge: AM_INTERVAL %0d, largest skew %0d blocks on lane %0d, bound %s",
+           am_interval, lane_skew[latest], latest, bound_met ? "met" : "not met");
 
   bring_up(60);
   counter_delta_start();
@@ -2439,8 +2688,13 @@ task automatic test_skew_edge();
     wait_lock();
     read_counters();
     if (counter_value[18] - base[18] != 1 || counter_value[19] - base[19] != 1) begin
-      fail($sformatf("round %0d: AM_LOCK_LOSS moved by %0d and ALIGN_LOSS by %0d after four spoiled markers on lane %0d",
-                     round, counter_value[18] - base[18], counter_value[19] - base[19], lane));
+      fail($sformatf(
+           "round %0d: AM_LOCK_LOSS moved by %0d and ALIGN_LOSS by %0d after four spoiled markers on lane %0d",
+           round,
+           counter_value[18] - base[18],
+           counter_value[19] - base[19],
+           lane
+           ));
     end
 
     arm(instr);
@@ -2448,17 +2702,20 @@ task automatic test_skew_edge();
     frames_sent++;
     settle();
     if (outcome(id) == 1) good_rounds++;
-    expect_outcome(id, (bound_met || lane == latest) ? GOOD : (GOOD | NONE | KILLED),
-                   $sformatf("round %0d, lane %0d with skew %0d relocked last", round, lane, lane_skew[lane]));
+    expect_outcome(id, (bound_met || lane == latest) ? GOOD : (GOOD | NONE | KILLED), $sformatf(
+                   "round %0d, lane %0d with skew %0d relocked last", round, lane, lane_skew[lane]
+                   ));
     instr++;
   end
 
   read_counters();
-  $display("tb: skew edge %s: %0d rounds, %0d with a good order, RX_PASS %0d, RX_FAIL %0d, LOOKUPS %0d, ALIGN_LOSS %0d",
-           mode_name(), rounds, good_rounds, counter_delta(1), counter_delta(2), counter_delta(43),
-           counter_delta(19));
+  $display(
+      "tb: skew edge %s: %0d rounds, %0d with a good order, RX_PASS %0d, RX_FAIL %0d, LOOKUPS %0d, ALIGN_LOSS %0d",
+      mode_name(), rounds, good_rounds, counter_delta(1), counter_delta(2), counter_delta(43),
+      counter_delta(19));
   if (bound_met) begin
-    if (counter_delta(1) != frames_sent || counter_delta(2) != 0) fail("frames lost or failed at the bound");
+    if (counter_delta(1) != frames_sent || counter_delta(2) != 0)
+      fail("frames lost or failed at the bound");
     if (counter_delta(43) != frames_sent) fail("triggers not looked up at the bound");
   end
   finish_test();

@@ -54,43 +54,43 @@ module af_tb_top;
   logic s_axis_tx_tready;
 
   af_t2t_top dut (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .rx_block        (rx_block),
-    .rx_valid        (rx_valid),
-    .rx_slip         (rx_slip),
-    .tx_ready        (tx_ready),
-    .tx_block        (tx_block),
-    .tx_valid        (tx_valid),
-    .s_axil_awaddr   (s_axil_awaddr),
-    .s_axil_awvalid  (s_axil_awvalid),
-    .s_axil_awready  (s_axil_awready),
-    .s_axil_wdata    (s_axil_wdata),
-    .s_axil_wstrb    (s_axil_wstrb),
-    .s_axil_wvalid   (s_axil_wvalid),
-    .s_axil_wready   (s_axil_wready),
-    .s_axil_bresp    (s_axil_bresp),
-    .s_axil_bvalid   (s_axil_bvalid),
-    .s_axil_bready   (s_axil_bready),
-    .s_axil_araddr   (s_axil_araddr),
-    .s_axil_arvalid  (s_axil_arvalid),
-    .s_axil_arready  (s_axil_arready),
-    .s_axil_rdata    (s_axil_rdata),
-    .s_axil_rresp    (s_axil_rresp),
-    .s_axil_rvalid   (s_axil_rvalid),
-    .s_axil_rready   (s_axil_rready),
-    .m_axis_rx_tdata (m_axis_rx_tdata),
-    .m_axis_rx_tkeep (m_axis_rx_tkeep),
-    .m_axis_rx_tlast (m_axis_rx_tlast),
-    .m_axis_rx_tuser (m_axis_rx_tuser),
-    .m_axis_rx_tvalid(m_axis_rx_tvalid),
-    .m_axis_rx_tready(m_axis_rx_tready),
-    .s_axis_tx_tdata (s_axis_tx_tdata),
-    .s_axis_tx_tkeep (s_axis_tx_tkeep),
-    .s_axis_tx_tlast (s_axis_tx_tlast),
-    .s_axis_tx_tuser (s_axis_tx_tuser),
-    .s_axis_tx_tvalid(s_axis_tx_tvalid),
-    .s_axis_tx_tready(s_axis_tx_tready)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rx_block        (rx_block),
+      .rx_valid        (rx_valid),
+      .rx_slip         (rx_slip),
+      .tx_ready        (tx_ready),
+      .tx_block        (tx_block),
+      .tx_valid        (tx_valid),
+      .s_axil_awaddr   (s_axil_awaddr),
+      .s_axil_awvalid  (s_axil_awvalid),
+      .s_axil_awready  (s_axil_awready),
+      .s_axil_wdata    (s_axil_wdata),
+      .s_axil_wstrb    (s_axil_wstrb),
+      .s_axil_wvalid   (s_axil_wvalid),
+      .s_axil_wready   (s_axil_wready),
+      .s_axil_bresp    (s_axil_bresp),
+      .s_axil_bvalid   (s_axil_bvalid),
+      .s_axil_bready   (s_axil_bready),
+      .s_axil_araddr   (s_axil_araddr),
+      .s_axil_arvalid  (s_axil_arvalid),
+      .s_axil_arready  (s_axil_arready),
+      .s_axil_rdata    (s_axil_rdata),
+      .s_axil_rresp    (s_axil_rresp),
+      .s_axil_rvalid   (s_axil_rvalid),
+      .s_axil_rready   (s_axil_rready),
+      .m_axis_rx_tdata (m_axis_rx_tdata),
+      .m_axis_rx_tkeep (m_axis_rx_tkeep),
+      .m_axis_rx_tlast (m_axis_rx_tlast),
+      .m_axis_rx_tuser (m_axis_rx_tuser),
+      .m_axis_rx_tvalid(m_axis_rx_tvalid),
+      .m_axis_rx_tready(m_axis_rx_tready),
+      .s_axis_tx_tdata (s_axis_tx_tdata),
+      .s_axis_tx_tkeep (s_axis_tx_tkeep),
+      .s_axis_tx_tlast (s_axis_tx_tlast),
+      .s_axis_tx_tuser (s_axis_tx_tuser),
+      .s_axis_tx_tvalid(s_axis_tx_tvalid),
+      .s_axis_tx_tready(s_axis_tx_tready)
   );
 
   int unsigned rx_slip_count;
@@ -98,42 +98,50 @@ module af_tb_top;
   always @(posedge clk) if (rx_slip[0]) rx_slip_count++;
 
   // RX lane models
-  af_tb_rx_lane #(.LANE(0)) u_lane0 (
-    .clk  (clk),
-    .cycle(cycle),
-    .slip (rx_slip[0]),
-    .block(rx_block[0]),
-    .valid(rx_valid[0])
+  af_tb_rx_lane #(
+      .LANE(0)
+  ) u_lane0 (
+      .clk  (clk),
+      .cycle(cycle),
+      .slip (rx_slip[0]),
+      .block(rx_block[0]),
+      .valid(rx_valid[0])
   );
 
-  af_tb_rx_lane #(.LANE(1)) u_lane1 (
-    .clk  (clk),
-    .cycle(cycle),
-    .slip (rx_slip[1]),
-    .block(rx_block[1]),
-    .valid(rx_valid[1])
+  af_tb_rx_lane #(
+      .LANE(1)
+  ) u_lane1 (
+      .clk  (clk),
+      .cycle(cycle),
+      .slip (rx_slip[1]),
+      .block(rx_block[1]),
+      .valid(rx_valid[1])
   );
 
-  af_tb_rx_lane #(.LANE(2)) u_lane2 (
-    .clk  (clk),
-    .cycle(cycle),
-    .slip (rx_slip[2]),
-    .block(rx_block[2]),
-    .valid(rx_valid[2])
+  af_tb_rx_lane #(
+      .LANE(2)
+  ) u_lane2 (
+      .clk  (clk),
+      .cycle(cycle),
+      .slip (rx_slip[2]),
+      .block(rx_block[2]),
+      .valid(rx_valid[2])
   );
 
-  af_tb_rx_lane #(.LANE(3)) u_lane3 (
-    .clk  (clk),
-    .cycle(cycle),
-    .slip (rx_slip[3]),
-    .block(rx_block[3]),
-    .valid(rx_valid[3])
+  af_tb_rx_lane #(
+      .LANE(3)
+  ) u_lane3 (
+      .clk  (clk),
+      .cycle(cycle),
+      .slip (rx_slip[3]),
+      .block(rx_block[3]),
+      .valid(rx_valid[3])
   );
 
   // TX gearbox requests, the four lanes in the same cycle
   real tx_rate = 0.390625;
   real tx_credit = 0.5;
-  bit tx_run;
+  bit  tx_run;
 
   // A lane requests at most every other cycle where the block rate allows it (all but 25GBASE-R).
   always @(posedge clk) begin
@@ -287,14 +295,23 @@ module af_tb_top;
     if (!tx40_locked) begin
       if (markers == 4) begin
         for (int l = 0; l < 4; l++) begin
-          if (marker_lane(blocks[l]) != l) fail($sformatf("TX lane %0d sends the marker of PCS lane %0d", l, marker_lane(blocks[l])));
+          if (marker_lane(blocks[l]) != l)
+            fail($sformatf("TX lane %0d sends the marker of PCS lane %0d", l, marker_lane(blocks[l])
+                 ));
           if (tx40_first && marker_bip3(blocks[l]) != 0) begin
-            fail($sformatf("first TX marker round after entering 40GBASE-R has BIP3 %h on lane %0d", marker_bip3(blocks[l]), l));
+            fail($sformatf(
+                 "first TX marker round after entering 40GBASE-R has BIP3 %h on lane %0d",
+                 marker_bip3(
+                     blocks[l]
+                 ),
+                 l
+                 ));
           end
-          if (marker_bip7(blocks[l]) != ~marker_bip3(blocks[l])) fail($sformatf("TX marker on lane %0d: BIP7 is not ~BIP3", l));
+          if (marker_bip7(blocks[l]) != ~marker_bip3(blocks[l]))
+            fail($sformatf("TX marker on lane %0d: BIP7 is not ~BIP3", l));
           tx40_bip[l] = bip3_of(blocks[l]);
         end
-        tx40_first = 0;
+        tx40_first  = 0;
         tx40_locked = 1;
         tx40_rounds = 0;
         tx40_markers++;
@@ -303,7 +320,8 @@ module af_tb_top;
         fail($sformatf("TX marker round with markers on %0d lanes", markers));
       end else if (tx_mode_settle == 0) begin
         tx40_early_rounds++;
-        if (tx40_early_rounds == 2) fail("TX data rounds before the first marker round in 40GBASE-R");
+        if (tx40_early_rounds == 2)
+          fail("TX data rounds before the first marker round in 40GBASE-R");
       end
       return;
     end
@@ -312,15 +330,20 @@ module af_tb_top;
       compared_one(CMP_TX_MARKERS);
       for (int l = 0; l < 4; l++) begin
         if (!marker_matches(blocks[l], l)) begin
-          fail($sformatf("TX lane %0d: no marker after %0d rounds, block %h", l, am_interval, blocks[l]));
+          fail($sformatf(
+               "TX lane %0d: no marker after %0d rounds, block %h", l, am_interval, blocks[l]));
         end else begin
           if (marker_bip3(blocks[l]) != tx40_bip[l]) begin
             tx40_bip_errors++;
             if (!tx40_bip_errors_expected) begin
-              fail($sformatf("TX lane %0d: marker BIP3 %h, computed %h", l, marker_bip3(blocks[l]), tx40_bip[l]));
+              fail(
+                  $sformatf(
+                  "TX lane %0d: marker BIP3 %h, computed %h", l, marker_bip3(blocks[l]), tx40_bip[l]
+                  ));
             end
           end
-          if (marker_bip7(blocks[l]) != ~marker_bip3(blocks[l])) fail($sformatf("TX marker on lane %0d: BIP7 is not ~BIP3", l));
+          if (marker_bip7(blocks[l]) != ~marker_bip3(blocks[l]))
+            fail($sformatf("TX marker on lane %0d: BIP7 is not ~BIP3", l));
         end
         tx40_bip[l] = bip3_of(blocks[l]);
       end
@@ -330,7 +353,8 @@ module af_tb_top;
       if (tx40_marker_cycles.size() > 64) void'(tx40_marker_cycles.pop_front());
       return;
     end
-    if (markers != 0) fail($sformatf("TX marker in data round %0d of %0d", tx40_rounds + 1, am_interval));
+    if (markers != 0)
+      fail($sformatf("TX marker in data round %0d of %0d", tx40_rounds + 1, am_interval));
     for (int l = 0; l < 4; l++) tx40_bip[l] ^= bip3_of(blocks[l]);
     tx40_rounds++;
     for (int l = 0; l < 4; l++) tx_decode(blocks[l]);
@@ -352,19 +376,23 @@ module af_tb_top;
       model_kind = afm_last_tx_kind();
     end
     if (model_result != 0) begin
-      fail($sformatf("model rejects TX frame of %0d bytes ended by %s, started in cycle %0d", tx_frame.size(),
-                     how ? "an error block" : "a terminate", tx_start_cycle));
+      fail($sformatf(
+           "model rejects TX frame of %0d bytes ended by %s, started in cycle %0d",
+           tx_frame.size(),
+           how ? "an error block" : "a terminate",
+           tx_start_cycle
+           ));
     end
     if (verbose > 0 && (model_kind == 1 || model_kind == 2)) begin
       if (model_trigger != -1) begin
-        $display("tb: order started in cycle %0d, model trigger cycle %0d, latency %0d", tx_start_cycle,
-                 model_trigger, longint'(tx_start_cycle) - model_trigger);
+        $display("tb: order started in cycle %0d, model trigger cycle %0d, latency %0d",
+                 tx_start_cycle, model_trigger, longint'(tx_start_cycle) - model_trigger);
       end
     end
 `endif
     if (verbose > 0) begin
-      $display("tb: TX frame of %0d bytes from cycle %0d to %0d, %s", tx_frame.size(), tx_start_cycle, cycle,
-               how ? "error block" : "terminate");
+      $display("tb: TX frame of %0d bytes from cycle %0d to %0d, %s", tx_frame.size(),
+               tx_start_cycle, cycle, how ? "error block" : "terminate");
     end
     order_seen(tx_frame, how, longint'(tx_start_cycle));
 `ifndef AF_TB_NO_MODEL
@@ -372,9 +400,15 @@ module af_tb_top;
     if ((model_kind == 1) && tx_frame.size() >= ORDER_PRICE_OFF + 8) begin
       int id = int'(get_le(tx_frame, ORDER_PRICE_OFF, 8));
       if (triggers.exists(id) && triggers[id].done_cycle >= 0) compared_one(CMP_TRIGGER_CYCLES);
-      if (triggers.exists(id) && triggers[id].done_cycle >= 0 && model_trigger != triggers[id].done_cycle) begin
-        fail($sformatf("trigger %0d completed in cycle %0d, the model says %0d", id, triggers[id].done_cycle,
-                       model_trigger));
+      if (triggers.exists(
+              id
+          ) && triggers[id].done_cycle >= 0 && model_trigger != triggers[id].done_cycle) begin
+        fail($sformatf(
+             "trigger %0d completed in cycle %0d, the model says %0d",
+             id,
+             triggers[id].done_cycle,
+             model_trigger
+             ));
       end
     end
 `endif
@@ -412,7 +446,8 @@ module af_tb_top;
       end else begin
         for (int i = 0; i < 8; i++) begin
           if (tx_preamble_left > 0) begin
-            if (payload[8*i+:8] != ((tx_preamble_left == 1) ? 8'hD5 : 8'h55)) fail("TX preamble after a lane 4 start");
+            if (payload[8*i+:8] != ((tx_preamble_left == 1) ? 8'hD5 : 8'h55))
+              fail("TX preamble after a lane 4 start");
             tx_preamble_left--;
           end else begin
             tx_frame.push_back(payload[8*i+:8]);
@@ -430,7 +465,8 @@ module af_tb_top;
       if (tx_in_frame) fail("TX start inside a frame");
       if (payload[63:8] != 56'hD5_5555_5555_5555) fail($sformatf("TX preamble %h", payload[63:8]));
       if (tx_idles_after < tx_idles_needed) begin
-        fail($sformatf("TX start after %0d idle blocks, %0d needed", tx_idles_after, tx_idles_needed));
+        fail($sformatf("TX start after %0d idle blocks, %0d needed", tx_idles_after, tx_idles_needed
+             ));
       end
       tx_in_frame = 1;
       tx_frame.delete();
@@ -457,7 +493,7 @@ module af_tb_top;
       if (payload[63:8] == error_block() >> 10) begin
         if (!tx_in_frame) fail("TX error block outside a frame");
         else tx_frame_end(1);
-        tx_idles_after = 0;
+        tx_idles_after  = 0;
         tx_idles_needed = 1;
         return;
       end
@@ -472,9 +508,10 @@ module af_tb_top;
         return;
       end
       for (int i = 0; i < k; i++) tx_frame.push_back(payload[8+8*i+:8]);
-      if ((payload >> (8 + 8 * k)) != 0) fail($sformatf("TX terminate T%0d with codes that are not idle", k));
+      if ((payload >> (8 + 8 * k)) != 0)
+        fail($sformatf("TX terminate T%0d with codes that are not idle", k));
       tx_frame_end(0);
-      tx_idles_after = 0;
+      tx_idles_after  = 0;
       tx_idles_needed = (k >= 5) ? 2 : 1;
       return;
     end
@@ -497,7 +534,8 @@ module af_tb_top;
       if (rx_slip != 0) fail("rx_slip in reset");
       for (int lane = 0; lane < 4; lane++) begin
         if (tx_valid[lane] && tx_block[lane] != error_block()) begin
-          fail($sformatf("TX lane %0d sends %h in reset, not the error block", lane, tx_block[lane]));
+          fail($sformatf("TX lane %0d sends %h in reset, not the error block", lane, tx_block[lane]
+               ));
         end
       end
       read_addr_pending.delete();
@@ -520,21 +558,23 @@ module af_tb_top;
     end
 
     if (verbose > 2) begin
-      $display("tb: cycle %0d: aw %b%b w %b%b b %b%b ar %b%b r %b%b", cycle, s_axil_awvalid, s_axil_awready,
-               s_axil_wvalid, s_axil_wready, s_axil_bvalid, s_axil_bready, s_axil_arvalid, s_axil_arready,
-               s_axil_rvalid, s_axil_rready);
+      $display("tb: cycle %0d: aw %b%b w %b%b b %b%b ar %b%b r %b%b", cycle, s_axil_awvalid,
+               s_axil_awready, s_axil_wvalid, s_axil_wready, s_axil_bvalid, s_axil_bready,
+               s_axil_arvalid, s_axil_arready, s_axil_rvalid, s_axil_rready);
     end
 
     // register writes and reads
     if (!in_reset) begin
       if (write_wait_b && !s_axil_bvalid) fail("bvalid did not rise in the cycle after the write");
       if (write_wait_b && s_axil_arready) fail("arready high in the cycle in which bvalid rises");
-      if (s_axil_bvalid && !write_unanswered) fail("bvalid without a write waiting for its response");
+      if (s_axil_bvalid && !write_unanswered)
+        fail("bvalid without a write waiting for its response");
       // a write takes effect at the end of the cycle in which bvalid rises, so the model hears of it then
 `ifndef AF_TB_NO_MODEL
       if (write_wait_b) afm_reg_write(write_addr_held, write_data_held, write_strb_held);
 `endif
-      if (write_wait_b && write_addr_held == addr(R_CTRL)) note_ctrl_write(write_data_held, write_strb_held);
+      if (write_wait_b && write_addr_held == addr(R_CTRL))
+        note_ctrl_write(write_data_held, write_strb_held);
       write_wait_b = 0;
       if (s_axil_bvalid && s_axil_bready) begin
         bresp_seen = s_axil_bresp;
@@ -566,8 +606,12 @@ module af_tb_top;
         end else begin
 `ifndef AF_TB_NO_MODEL
           if (afm_reg_read_check(read_addr_pending[0], s_axil_rdata, s_axil_rresp) != 0) begin
-            fail($sformatf("model rejects read of %h: data %h resp %0d", read_addr_pending[0], s_axil_rdata,
-                           s_axil_rresp));
+            fail($sformatf(
+                 "model rejects read of %h: data %h resp %0d",
+                 read_addr_pending[0],
+                 s_axil_rdata,
+                 s_axil_rresp
+                 ));
           end
 `endif
           void'(read_addr_pending.pop_front());
@@ -618,7 +662,7 @@ module af_tb_top;
         if (rx_gap[lane] != 0 && rx_seen[lane]) afm_rx_gap(lane, rx_gap[lane]);
         afm_rx_block(lane, rx_block[lane][65:2], rx_block[lane][1:0], cycle);
 `endif
-        rx_gap[lane] = 0;
+        rx_gap[lane]  = 0;
         rx_seen[lane] = 1;
       end else begin
         rx_gap[lane]++;
@@ -656,8 +700,12 @@ module af_tb_top;
     if (checks_on) compared_one(CMP_TX_HANDSHAKE);
     for (int lane = 0; lane < 4 && checks_on; lane++) begin
       if (tx_valid[lane] !== tx_ready_before[lane]) begin
-        fail($sformatf("TX lane %0d: tx_valid %b, tx_ready one cycle earlier %b", lane, tx_valid[lane],
-                       tx_ready_before[lane]));
+        fail($sformatf(
+             "TX lane %0d: tx_valid %b, tx_ready one cycle earlier %b",
+             lane,
+             tx_valid[lane],
+             tx_ready_before[lane]
+             ));
       end
     end
     tx_ready_before = tx_ready;
@@ -679,7 +727,7 @@ module af_tb_top;
       for (int lane = 1; lane < 4; lane++) begin
         if (tx_valid[lane] && dut_mode != 2 && tx_mode_settle == 0 && !(first_cycle_out && tx_block[lane] == error_block())) begin
           if (!tx_idle_known[lane]) begin
-            tx_idle_lane[lane] = tx_block[lane];
+            tx_idle_lane[lane]  = tx_block[lane];
             tx_idle_known[lane] = 1;
           end else begin
             compared_one(CMP_TX_UNUSED_LANES);
@@ -700,7 +748,7 @@ module af_tb_top;
           fail("RX copy beat changed while stalled");
         end
       end
-      copy_stalled = m_axis_rx_tvalid && !m_axis_rx_tready;
+      copy_stalled   = m_axis_rx_tvalid && !m_axis_rx_tready;
       copy_last_data = m_axis_rx_tdata;
       copy_last_keep = m_axis_rx_tkeep;
       copy_last_last = m_axis_rx_tlast;
@@ -710,7 +758,8 @@ module af_tb_top;
         if (m_axis_rx_tlast && (m_axis_rx_tkeep == 0 || ((m_axis_rx_tkeep + 1) & m_axis_rx_tkeep) != 0)) begin
           fail($sformatf("RX copy last beat tkeep %h", m_axis_rx_tkeep));
         end
-        if (!m_axis_rx_tlast && m_axis_rx_tuser[0]) fail("RX copy tuser on a beat that is not the last");
+        if (!m_axis_rx_tlast && m_axis_rx_tuser[0])
+          fail("RX copy tuser on a beat that is not the last");
         for (int i = 0; i < 16; i++) begin
           if (m_axis_rx_tkeep[i]) begin
 `ifndef AF_TB_NO_MODEL
@@ -748,7 +797,8 @@ module af_tb_top;
     #0.1;
   endtask
 
-  task automatic reg_write(input int unsigned address, input int unsigned data, input bit [3:0] strb = 4'hF);
+  task automatic reg_write(input int unsigned address, input int unsigned data,
+                           input bit [3:0] strb = 4'hF);
     int unsigned accepts;
     int unsigned responses;
     #0.1;
@@ -762,9 +812,10 @@ module af_tb_top;
     s_axil_bready = 1'b1;
     do after_edge(); while (write_accepts == accepts);
     s_axil_awvalid = 1'b0;
-    s_axil_wvalid = 1'b0;
+    s_axil_wvalid  = 1'b0;
     while (write_responses == responses) after_edge();
-    if (verbose > 1) $display("tb: cycle %0d: write %h to %h, response %0d", cycle, data, address, bresp_seen);
+    if (verbose > 1)
+      $display("tb: cycle %0d: write %h to %h, response %0d", cycle, data, address, bresp_seen);
   endtask
 
   task automatic reg_read(input int unsigned address, output int unsigned data);
@@ -780,10 +831,12 @@ module af_tb_top;
     s_axil_arvalid = 1'b0;
     while (read_responses == responses) after_edge();
     data = rdata_seen;
-    if (verbose > 1) $display("tb: cycle %0d: read %h from %h, response %0d", cycle, data, address, rresp_seen);
+    if (verbose > 1)
+      $display("tb: cycle %0d: read %h from %h, response %0d", cycle, data, address, rresp_seen);
   endtask
 
-  task automatic reg_expect(input int unsigned address, input int unsigned expected, input string name);
+  task automatic reg_expect(input int unsigned address, input int unsigned expected,
+                            input string name);
     int unsigned data;
     reg_read(address, data);
     compared_one(CMP_REG_EXPECT);
@@ -811,15 +864,17 @@ module af_tb_top;
   endtask
 
   task automatic load_template(input int index, input int length, input bit udp_checksum = 1);
-    byte unsigned image[$];
-    int unsigned word;
-    int unsigned patch;
+    byte unsigned image [$];
+    int unsigned  word;
+    int unsigned  patch;
 
     build_order_template(image, length, udp_checksum, index);
     while (image.size() % 16 != 0) image.push_back(8'h00);
     for (int line = 0; line < image.size() / 16; line++) begin
       for (int w = 0; w < 4; w++) begin
-        word = {image[16*line+4*w+3], image[16*line+4*w+2], image[16*line+4*w+1], image[16*line+4*w]};
+        word = {
+          image[16*line+4*w+3], image[16*line+4*w+2], image[16*line+4*w+1], image[16*line+4*w]
+        };
         reg_write(addr(R_TR_DATA, w), word);
       end
       reg_write(addr(R_TR_CMD), line | (index << 4) | 32'h100);
@@ -828,22 +883,24 @@ module af_tb_top;
     patch = 32'h0F | ((length >= ORDER_SEQ_OFF + 4) ? 32'h10 : 32'h0);
     reg_write(addr(R_TD_HDR, index), ORDER_IP_OFF | (ORDER_UDP_OFF << 8));
     reg_write(addr(R_TD_PATCH, index), patch);
-    reg_write(addr(R_TD_OFFSETS, index), ORDER_PRICE_OFF | (ORDER_QTY_OFF << 8) | (ORDER_INSTR_OFF << 16)
-                                         | (ORDER_SEQ_OFF << 24));
+    reg_write(
+        addr(R_TD_OFFSETS, index),
+        ORDER_PRICE_OFF | (ORDER_QTY_OFF << 8) | (ORDER_INSTR_OFF << 16) | (ORDER_SEQ_OFF << 24));
     reg_write(addr(R_TD_SEQ, index), 32'h1000_0000 + (index << 16));
     reg_write(addr(R_TD_CTRL, index), 1 | (length << 16));
     template_length[index] = length;
     template_seq[index] = 32'h1000_0000 + (index << 16);
   endtask
 
-  task automatic table_command(input int unsigned instr, input int unsigned op, input int template_index = 0,
-                               input int unsigned quantity = 10, input longint threshold = 64'h7FFF_FFFF_FFFF_FFFF,
+  task automatic table_command(input int unsigned instr, input int unsigned op,
+                               input int template_index = 0, input int unsigned quantity = 10,
+                               input longint threshold = 64'h7FFF_FFFF_FFFF_FFFF,
                                input bit sense = 0, input int way = 0, input bit valid = 1);
     reg_write(addr(R_TT_DATA, 0), threshold[31:0]);
     reg_write(addr(R_TT_DATA, 1), threshold[63:32]);
     reg_write(addr(R_TT_DATA, 2), instr);
-    reg_write(addr(R_TT_DATA, 3), (quantity & 32'hFF_FFFF) | (template_index << 24) | (sense << 28)
-                                  | (valid << 31));
+    reg_write(addr(R_TT_DATA, 3),
+              (quantity & 32'hFF_FFFF) | (template_index << 24) | (sense << 28) | (valid << 31));
     reg_write(addr(R_TT_CMD), tb_tt_set(instr) | (way << 12) | (op << 16));
     if (op == OP_WRITE_ARM || op == OP_ARM) note_arm(instr);
     if (op == OP_WRITE_ARM || op == OP_WRITE_KEEP || op == OP_WRITE_DISARM) begin
@@ -853,7 +910,8 @@ module af_tb_top;
     wait_status_clear(STATUS_TT_BUSY, "TT_BUSY");
   endtask
 
-  task automatic arm(input int unsigned instr, input int template_index = 0, input int unsigned quantity = 10);
+  task automatic arm(input int unsigned instr, input int template_index = 0,
+                     input int unsigned quantity = 10);
     table_command(instr, OP_WRITE_ARM, template_index, quantity);
   endtask
 
@@ -864,7 +922,8 @@ module af_tb_top;
     for (int i = 0; i < tries; i++) begin
       reg_read(addr(R_STATUS), status);
       if (dut_mode != 2 && status[0]) return;
-      if (dut_mode == 2 && status[3:0] == 4'hF && status[7:4] == 4'hF && status[8] && status[9]) return;
+      if (dut_mode == 2 && status[3:0] == 4'hF && status[7:4] == 4'hF && status[8] && status[9])
+        return;
       repeat (8) @(posedge clk);
     end
     if (dut_mode == 2) fail($sformatf("the 40GBASE-R lanes never align, STATUS %h", status));
@@ -881,7 +940,7 @@ module af_tb_top;
   // The far end in 40GBASE-R: physical lane k carries PCS lane order[k] with its own skew in
   // blocks and its own bit position.
   int lane_order[4] = '{0, 1, 2, 3};
-  int lane_skew[4];
+  int lane_skew [4];
 
   // back to one lane: lane 0 encodes on its own again and the others fall silent
   task automatic stop_lanes40();
@@ -900,21 +959,37 @@ module af_tb_top;
   // line faults on one physical lane
   task automatic lane_burst(input int lane, input int blocks, input int skew_change = 0);
     case (lane)
-      0: begin u_lane0.header_burst = blocks; u_lane0.add_skew(skew_change); end
-      1: begin u_lane1.header_burst = blocks; u_lane1.add_skew(skew_change); end
-      2: begin u_lane2.header_burst = blocks; u_lane2.add_skew(skew_change); end
-      default: begin u_lane3.header_burst = blocks; u_lane3.add_skew(skew_change); end
+      0: begin
+        u_lane0.header_burst = blocks;
+        u_lane0.add_skew(skew_change);
+      end
+      1: begin
+        u_lane1.header_burst = blocks;
+        u_lane1.add_skew(skew_change);
+      end
+      2: begin
+        u_lane2.header_burst = blocks;
+        u_lane2.add_skew(skew_change);
+      end
+      default: begin
+        u_lane3.header_burst = blocks;
+        u_lane3.add_skew(skew_change);
+      end
     endcase
   endtask
 
   // One ppm offset for the link and a small one of each lane's own, which the two-block bound
   // between lanes absorbs.
-  task automatic lanes_noise(input real header_rate, input real payload_rate, input real gap, input real ppm,
-                             input real ppm_spread);
-    u_lane0.set_noise(header_rate, payload_rate, gap, ppm + ppm_spread * ($urandom_range(200, 0) - 100) / 100.0);
-    u_lane1.set_noise(header_rate, payload_rate, gap, ppm + ppm_spread * ($urandom_range(200, 0) - 100) / 100.0);
-    u_lane2.set_noise(header_rate, payload_rate, gap, ppm + ppm_spread * ($urandom_range(200, 0) - 100) / 100.0);
-    u_lane3.set_noise(header_rate, payload_rate, gap, ppm + ppm_spread * ($urandom_range(200, 0) - 100) / 100.0);
+  task automatic lanes_noise(input real header_rate, input real payload_rate, input real gap,
+                             input real ppm, input real ppm_spread);
+    u_lane0.set_noise(header_rate, payload_rate, gap, ppm + ppm_spread * ($urandom_range(200, 0
+                      ) - 100) / 100.0);
+    u_lane1.set_noise(header_rate, payload_rate, gap, ppm + ppm_spread * ($urandom_range(200, 0
+                      ) - 100) / 100.0);
+    u_lane2.set_noise(header_rate, payload_rate, gap, ppm + ppm_spread * ($urandom_range(200, 0
+                      ) - 100) / 100.0);
+    u_lane3.set_noise(header_rate, payload_rate, gap, ppm + ppm_spread * ($urandom_range(200, 0
+                      ) - 100) / 100.0);
   endtask
 
   function automatic int unsigned lane_errors();
@@ -923,8 +998,10 @@ module af_tb_top;
   endfunction
 
   task automatic start_lanes40();
-    $display("tb: 40G physical lanes 0 to 3 carry PCS lanes %0d %0d %0d %0d with skews %0d %0d %0d %0d blocks", lane_order[0],
-             lane_order[1], lane_order[2], lane_order[3], lane_skew[0], lane_skew[1], lane_skew[2], lane_skew[3]);
+    $display(
+        "tb: 40G physical lanes 0 to 3 carry PCS lanes %0d %0d %0d %0d with skews %0d %0d %0d %0d blocks",
+        lane_order[0], lane_order[1], lane_order[2], lane_order[3], lane_skew[0], lane_skew[1],
+        lane_skew[2], lane_skew[3]);
     u_lane0.pcs40 = 1;
     u_lane1.pcs40 = 1;
     u_lane2.pcs40 = 1;
@@ -937,7 +1014,8 @@ module af_tb_top;
     u_lane0.start_source40();
 
     // lane 0 keeps its bit position when the mode changes under it
-    u_lane0.start(lane_rate, u_lane0.active ? u_lane0.bit_offset : 1 + $urandom_range(64, 0), lane_skew[0]);
+    u_lane0.start(lane_rate, u_lane0.active ? u_lane0.bit_offset : 1 + $urandom_range(64, 0),
+                  lane_skew[0]);
     u_lane1.start(lane_rate, 1 + $urandom_range(64, 0), lane_skew[1]);
     u_lane2.start(lane_rate, 1 + $urandom_range(64, 0), lane_skew[2]);
     u_lane3.start(lane_rate, 1 + $urandom_range(64, 0), lane_skew[3]);
@@ -980,15 +1058,15 @@ module af_tb_top;
     repeat (low_cycles) after_edge();
     checks_on = 1;
     if (first_cycle_access) begin
-      s_axil_awaddr = addr(R_MARGIN_10G)[15:0];
-      s_axil_wdata = 32'd32;
-      s_axil_wstrb = 4'hF;
+      s_axil_awaddr  = addr(R_MARGIN_10G) [15:0];
+      s_axil_wdata   = 32'd32;
+      s_axil_wstrb   = 4'hF;
       s_axil_awvalid = 1'b1;
-      s_axil_wvalid = 1'b1;
-      s_axil_bready = 1'b1;
-      s_axil_araddr = addr(R_ID)[15:0];
+      s_axil_wvalid  = 1'b1;
+      s_axil_bready  = 1'b1;
+      s_axil_araddr  = addr(R_ID) [15:0];
       s_axil_arvalid = 1'b1;
-      s_axil_rready = 1'b1;
+      s_axil_rready  = 1'b1;
     end
     writes_before = write_accepts;
     reads_before = read_accepts;
@@ -1004,11 +1082,13 @@ module af_tb_top;
         fail("read held through reset not accepted in the first cycle after it");
       end
       s_axil_awvalid = 1'b0;
-      s_axil_wvalid = 1'b0;
+      s_axil_wvalid  = 1'b0;
       s_axil_arvalid = 1'b0;
       after_edge();
-      if (read_responses != responses_before + 1) fail("no read data in the cycle after the first-cycle read");
-      if (rdata_seen != tb_reg_const(0)) fail($sformatf("ID read in the first cycle after reset gives %h", rdata_seen));
+      if (read_responses != responses_before + 1)
+        fail("no read data in the cycle after the first-cycle read");
+      if (rdata_seen != tb_reg_const(0))
+        fail($sformatf("ID read in the first cycle after reset gives %h", rdata_seen));
     end
   endtask
 
@@ -1035,9 +1115,10 @@ module af_tb_top;
   //--------------------------------------------------------------------------------------------
 
   real host_gap_chance;
-  bit host_bad_keep;
+  bit  host_bad_keep;
 
-  task automatic host_send(const ref byte unsigned frame[$], input bit abort = 0, input int stop_after_beats = -1);
+  task automatic host_send(const ref byte unsigned frame[$], input bit abort = 0,
+                           input int stop_after_beats = -1);
     int beats = (frame.size() + 15) / 16;
     int unsigned beats_before;
     #0.1;
@@ -1097,8 +1178,8 @@ module af_tb_top;
 
   // the dummy frame that software sends after reset
   task automatic host_sync();
-    byte unsigned frame[$];
-    int unsigned status;
+    byte unsigned frame  [$];
+    int unsigned  status;
     frame.push_back(8'h00);
     host_send(frame, 1);
     reg_read(addr(R_STATUS), status);
@@ -1113,7 +1194,7 @@ module af_tb_top;
 
   // Send a built feed frame on lane 0 and register its triggers. Returns the frame ID.
   function automatic int send_feed(feed_frame frame, input bit bad = 0, input int gap = 12,
-                                    input bit not_feed = 0);
+                                   input bit not_feed = 0);
     int frame_id = new_frame(bad || frame.bad_fcs || frame.bad_ip_checksum);
     int ids[$];
     int ends[$];
@@ -1121,8 +1202,9 @@ module af_tb_top;
       if (frame.messages[m].trigger) begin
         int id = new_trigger(frame_id, frame.messages[m].instr);
         frame.messages[m].price = id;
-        if (not_feed || frame.messages[m].length < feed_frame::field_end(frame.messages[m])
-            || (frame.cut_last_message > 0 && m == frame.messages.size() - 1)) begin
+        if (not_feed || frame.messages[m].length < feed_frame::field_end(
+                frame.messages[m]
+            ) || (frame.cut_last_message > 0 && m == frame.messages.size() - 1)) begin
           triggers[id].may_fire = 0;
         end
         ids.push_back(id);
@@ -1188,8 +1270,11 @@ module af_tb_top;
       if (!drained) repeat (50) @(posedge clk);
     end
     if (!drained) begin
-      fail($sformatf("not drained after 200 polls: QUEUE_COUNT %0d, TX %s", status[23:20],
-                     tx_in_frame ? "in a frame" : "idle"));
+      fail($sformatf(
+           "not drained after 200 polls: QUEUE_COUNT %0d, TX %s",
+           status[23:20],
+           tx_in_frame ? "in a frame" : "idle"
+           ));
     end
     repeat (100) @(posedge clk);
   endtask
@@ -1199,7 +1284,7 @@ module af_tb_top;
   //--------------------------------------------------------------------------------------------
 
   int unsigned counter_value[64];
-  int unsigned counter_base[64];
+  int unsigned counter_base [64];
 
   task automatic read_counters();
     int counters = tb_reg_const(2);
@@ -1214,7 +1299,8 @@ module af_tb_top;
 `ifndef AF_TB_NO_MODEL
     for (int i = 0; i < counters; i++) begin
       if (afm_counter_check(i, counter_value[i]) != 0) begin
-        fail($sformatf("counter %0d reads %0d, model expects %0d", i, counter_value[i], afm_counter(i)));
+        fail($sformatf(
+             "counter %0d reads %0d, model expects %0d", i, counter_value[i], afm_counter(i)));
       end
     end
 `endif
@@ -1270,22 +1356,26 @@ module af_tb_top;
 `ifndef AF_TB_NO_MODEL
     if (afm_final() != 0) fail("model final check fails");
     $display("tb: model expected %0d orders, saw %0d", afm_orders_expected(), afm_orders_seen());
-    if (afm_orders_expected() != afm_orders_seen()) fail("orders expected by the model and seen differ");
+    if (afm_orders_expected() != afm_orders_seen())
+      fail("orders expected by the model and seen differ");
 `endif
     compared_one(CMP_ORDER_COUNTERS, 2);
     if (counter_value[tb_reg_const(9)] != orders_good) begin
-      fail($sformatf("ORDER_GOOD %0d, good orders decoded %0d", counter_value[tb_reg_const(9)], orders_good));
+      fail($sformatf(
+           "ORDER_GOOD %0d, good orders decoded %0d", counter_value[tb_reg_const(9)], orders_good));
     end
     if (counter_value[tb_reg_const(8)] != orders_killed) begin
-      fail($sformatf("KILL %0d, killed orders decoded %0d", counter_value[tb_reg_const(8)], orders_killed));
+      fail($sformatf(
+           "KILL %0d, killed orders decoded %0d", counter_value[tb_reg_const(8)], orders_killed));
     end
     reg_read(addr(R_LAT_COUNT), data);
     $display("tb: LAT_COUNT %0d", data);
     tb_pcap_close();
     report_comparisons({REQUIRED_ALWAYS, (mode == 2) ? " tx_markers " : " ", required});
-    $display("tb: %s %s: %0d good orders, %0d killed, %0d host frames on TX, %0d copies (%0d flagged), %0d errors",
-             test_name, mode_name(), orders_good, orders_killed, host_frames_seen, copy_frames,
-             copy_failed, error_count);
+    $display(
+        "tb: %s %s: %0d good orders, %0d killed, %0d host frames on TX, %0d copies (%0d flagged), %0d errors",
+        test_name, mode_name(), orders_good, orders_killed, host_frames_seen, copy_frames,
+        copy_failed, error_count);
     if (error_count != 0) $fatal(1, "tb: %s failed with %0d errors", test_name, error_count);
     $display("tb: PASS");
     $finish;
@@ -1310,7 +1400,8 @@ module af_tb_top;
       if (!$value$plusargs("AM_INTERVAL=%d", am_interval)) am_interval = 255;
       if (!$value$plusargs("SKEW=%d", max_skew)) max_skew = 32;
       if (!$value$plusargs("AM_BIP_POS=%d", am_bip_pos)) am_bip_pos = 3;
-      if ($test$plusargs("AM_CUSTOM")) am_marker = '{24'h1A2B3C, 24'h4D5E6F, 24'h708192, 24'hA3B4C5};
+      if ($test$plusargs("AM_CUSTOM"))
+        am_marker = '{24'h1A2B3C, 24'h4D5E6F, 24'h708192, 24'hA3B4C5};
       shuffle_lanes(max_skew);
 
       // the latest lane the whole skew behind the others
@@ -1319,7 +1410,8 @@ module af_tb_top;
         lane_skew[$urandom_range(3, 0)] = 32;
       end
     end
-    if (pcap_path != "" && tb_pcap_open(pcap_path) != 0) fail($sformatf("cannot open %s", pcap_path));
+    if (pcap_path != "" && tb_pcap_open(pcap_path) != 0)
+      fail($sformatf("cannot open %s", pcap_path));
 `ifndef AF_TB_NO_MODEL
     if (!$value$plusargs("MODEL_VERBOSE=%d", verbose)) verbose = 0;
     afm_set_verbose(verbose);

@@ -203,7 +203,9 @@ module tb_lane_lock;
       // new phase
       if (phase_left == 0) begin
         phase_left = 2000 + $urandom_range(0, 6000);
-        case ($urandom_range(0, 9))
+        case ($urandom_range(
+            0, 9
+        ))
           0, 1, 2: bad_permille = 0;
           3, 4: bad_permille = 5;
           5: bad_permille = 150;
@@ -245,8 +247,9 @@ module tb_lane_lock;
         rx_valid = ($urandom_range(0, 999) < valid_permille);
       end
 
-      header = ($urandom_range(0, 999) < bad_permille) ? (($urandom_range(0, 1) == 0) ? 2'b00 : 2'b11)
-             : (($urandom_range(0, 1) == 0) ? SYNC_DATA : SYNC_CTRL);
+      header = ($urandom_range(0, 999) < bad_permille) ?
+          (($urandom_range(0, 1) == 0) ? 2'b00 : 2'b11) :
+          (($urandom_range(0, 1) == 0) ? SYNC_DATA : SYNC_CTRL);
       rx_block = {$urandom(), $urandom(), header};
       rx_block[BLOCK_W-1:64] = 2'($urandom());
       stamp = stamp + 1'b1;
@@ -257,8 +260,9 @@ module tb_lane_lock;
 
     @(negedge clk);
     compare();
-    $display("tb_lane_lock: %0d cycles checked, %0d gains, %0d header losses, %0d timeouts, %0d slips, %0d resets",
-             checked, gains, header_losses, timeouts, slips, resets);
+    $display(
+        "tb_lane_lock: %0d cycles checked, %0d gains, %0d header losses, %0d timeouts, %0d slips, %0d resets",
+        checked, gains, header_losses, timeouts, slips, resets);
     if (gains == 0 || header_losses == 0 || timeouts == 0 || resets == 0) begin
       errors++;
       $display("tb_lane_lock: a lock event was never reached");

@@ -1,8 +1,7 @@
 // TX framer testbench for 40GBASE-R orders that start from the kept pre-read lines
 module tb_tx_framer;
   // The start check waits half a clock phase, which needs a precision finer than the phase.
-  timeunit 1ns;
-  timeprecision 100ps;
+  timeunit 1ns; timeprecision 100ps;
 
   import af_pkg::*;
 

@@ -474,7 +474,7 @@ module tb_tx_out;
           end
           if (blk.start || (blk.block != BLOCK_IDLE) || blk.order) begin
             expect_q.push_back('{want, blk.start, blk.last, blk.order, blk.stamp,
-                                 blk.last ? idles_after(blk.block) : 0});
+                               blk.last ? idles_after(blk.block) : 0});
           end
           if (blk.block != BLOCK_IDLE) begin
             frame_blocks--;
@@ -693,7 +693,7 @@ module tb_tx_out;
       end
     end
     if (want.last) begin
-      in_frame = 1'b0;
+      in_frame   = 1'b0;
       idles_owed = want.idles;
       idles_seen = 0;
       if (mode_test && (frames_started > victim_index)) begin
@@ -739,8 +739,10 @@ module tb_tx_out;
         end
         if (taken) begin
           if (in_frame || !quiet_seen) begin
-            fail($sformatf("new mode taken with a frame in flight since the last old answer %s",
-                           in_frame ? "and cut" : "and kept whole"));
+            fail($sformatf(
+                 "new mode taken with a frame in flight since the last old answer %s",
+                 in_frame ? "and cut" : "and kept whole"
+                 ));
           end
           wide = pending_wide;
           rounds = 0;
@@ -897,7 +899,7 @@ module tb_tx_out;
     int unsigned waited;
     int unsigned change_cycle;
     length = CASE_LENGTHS[mode_cases%6];
-    total = 2 + (length + 4) / 8;
+    total  = 2 + (length + 4) / 8;
     case (point)
       AT_FIRST:       target = 1;
       AT_MIDDLE:      target = total / 2;
@@ -931,7 +933,7 @@ module tb_tx_out;
         $fatal(1, "tb_tx_out: FAIL, frame never reached block %0d of %0d", target, total);
       end
     end
-    generate_on  = 1'b0;
+    generate_on = 1'b0;
     forced_frame = 1'b0;
 
     // mode write, in the cycle of the take or one later
@@ -952,7 +954,7 @@ module tb_tx_out;
     // over before the stage was quiet may go in either mode and is checked whole in the one seen.
     if (behind) begin
       frames_wanted = frames_started + 1;
-      generate_on = 1'b1;
+      generate_on   = 1'b1;
     end
     waited = 0;
     while (mode_pending) begin
@@ -977,9 +979,10 @@ module tb_tx_out;
     lag_note = (lag != 0) ? " plus a cycle" : "";
     behind_note = !behind ? "" : next_old ? ", next frame in the old mode"
         : ", next frame in the new mode";
-    $display("tb_tx_out: %s to %s, %s %s at %0d of %0d blocks%s, %s requests, seen after %0d cycles%s",
-             from_mode.name(), to_mode.name(), kind.name(), point.name(), taken, total, lag_note,
-             new_style ? "new" : "old", mode_seen_cycle - change_cycle, behind_note);
+    $display(
+        "tb_tx_out: %s to %s, %s %s at %0d of %0d blocks%s, %s requests, seen after %0d cycles%s",
+        from_mode.name(), to_mode.name(), kind.name(), point.name(), taken, total, lag_note,
+        new_style ? "new" : "old", mode_seen_cycle - change_cycle, behind_note);
 
     // the first frames after the change
     run_frames(3, SPACE_RANDOM);
@@ -1052,7 +1055,7 @@ module tb_tx_out;
 
     if (mode_test) begin
       af_mode_e from_modes[4] = '{MODE_10G, MODE_25G, MODE_40G, MODE_40G};
-      af_mode_e to_modes[4] = '{MODE_40G, MODE_40G, MODE_10G, MODE_25G};
+      af_mode_e to_modes  [4] = '{MODE_40G, MODE_40G, MODE_10G, MODE_25G};
       for (int unsigned change = 0; change < 4; change++) begin
         for (int unsigned point = 0; point < POINTS; point++) begin
           for (int unsigned kind = 0; kind < 3; kind++) begin
@@ -1104,8 +1107,9 @@ module tb_tx_out;
              cov_spacing[3]);
 
     if (mode_test) begin
-      $display("tb_tx_out: %0d mode changes with a frame in flight, next frame behind in the old mode %0d, in the new mode %0d",
-               mode_cases, behind_old, behind_new);
+      $display(
+          "tb_tx_out: %0d mode changes with a frame in flight, next frame behind in the old mode %0d, in the new mode %0d",
+          mode_cases, behind_old, behind_new);
       if (mode_cases != 4 * (POINTS + 2) * 3 * 2) begin
         fail("a mode change case was not run");
       end
