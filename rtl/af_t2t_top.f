@@ -17,6 +17,7 @@ rtl/af_rx_decode.sv
 rtl/af_feed_walk.sv
 rtl/af_hdr_capture.sv
 rtl/af_ipv4_csum.sv
+rtl/af_udp_walk.sv
 rtl/af_frame_parser.sv
 rtl/af_fcs_check.sv
 rtl/af_verdict.sv

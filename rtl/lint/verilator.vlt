@@ -26,6 +26,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/af_tx_lanes.sv" -match "Bits of signal are 
 // The host buffer reads only the enable and the cap of the configuration
 lint_off -rule UNUSEDSIGNAL -file "*/af_host_tx.sv" -match "Bits of signal are not used: 'cfg'*"
 
-// The parser and the feed framer read only their own fields of the configuration
-lint_off -rule UNUSEDSIGNAL -file "*/af_frame_parser.sv" -match "Bits of signal are not used: 'cfg'*"
+// The parser's UDP stage and the feed framer read only their own fields of the configuration
+lint_off -rule UNUSEDSIGNAL -file "*/af_udp_walk.sv" -match "Bits of signal are not used: 'cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*/af_feed_framer.sv" -match "Bits of signal are not used: 'cfg'*"

@@ -1,7 +1,7 @@
 # Frame parser and feed framer unit tests
 PF_DIR := dv/unit/parser_feed
 PF_BUILD = $(BUILD)/parser
-PF_SOURCES := rtl/af_pkg.sv rtl/af_feed_walk.sv rtl/af_hdr_capture.sv rtl/af_ipv4_csum.sv rtl/af_frame_parser.sv rtl/af_feed_framer.sv \
+PF_SOURCES := rtl/af_pkg.sv rtl/af_feed_walk.sv rtl/af_hdr_capture.sv rtl/af_ipv4_csum.sv rtl/af_udp_walk.sv rtl/af_frame_parser.sv rtl/af_feed_framer.sv \
   $(PF_DIR)/af_pf_model_pkg.sv $(PF_DIR)/tb_parser_feed.sv
 PF_SEED ?= 1
 
