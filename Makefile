@@ -17,11 +17,11 @@ JOBS ?= $(shell nproc)
 all: lint elab test
 
 # the CI command
-ci: tools-check lint elab test coverage formal mutants
+ci: tools-check lint format-check elab test coverage formal mutants
 
 tools-check:
 	@$(tools_check)
-	@for tool in $(VERILATOR) $(SLANG); do command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; done
+	@for tool in $(VERILATOR) $(SLANG) $(VERIBLE_FORMAT); do command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; done
 
 lint: lint-verilator lint-slang
 
