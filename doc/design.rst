@@ -62,16 +62,22 @@ that would make long files are split into submodules.
      - Descrambler over the beat, block decode into the beat format below, the receive rules.
    * - ``af_frame_parser``
      - top
-     - Frame IDs, Ethernet, VLAN, IPv4 and UDP fields, the group match, the length prediction
-       and live count, runt and giant, and the causes of every frame.
+     - Frame IDs, Ethernet, VLAN and IPv4 fields, the length prediction and live count, runt and
+       giant, and the causes of every frame.
    * - ``af_hdr_capture``
      - parser
      - Frame bytes 12 to 41, held so that a header field is read at any alignment.
    * - ``af_ipv4_csum``
      - parser
      - IPv4 header checksum.
-   * - ``af_feed_walk``
+   * - ``af_udp_walk``
      - parser
+     - UDP port and length picked through lane selects decoded from the IPv4 header end a beat
+       earlier, the UDP length check, the match of the IPv4 destination and UDP port against the
+       64 groups, and for a feed frame the set-up of the walk and the walk beat for the feed
+       framer.
+   * - ``af_feed_walk``
+     - UDP walk
      - Feed message walk, two length prefixes per beat, with the message template match on the
        type byte.
    * - ``af_fcs_check``
