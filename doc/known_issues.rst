@@ -120,3 +120,29 @@ Weaknesses
 * The deskew unit testbench drives the lane input registers directly, without the block lock
   units, uses the reset marker bytes only, and checks ``ALIGN_LOSS`` only as at least one in the
   phases with too much skew or a duplicate lane.
+
+Left from the read of the code
+------------------------------
+
+Every RTL unit and the testbench were read for dead logic, unused signals, truncating widths,
+unnamed numbers, stale comments, repeated logic and assertions that cannot fire, by readers who
+had not written them. What they found was fixed, and every change that was meant to keep the
+logic was proved equal to the netlist of the earlier RTL by the equivalence check. These items
+were left on purpose:
+
+* The feed walk has four outputs (``first_room``, ``head_next``, ``head_hot``, ``head_lane``) that
+  only the parser's assertions read, and five pick functions that differ only in the width they
+  return, because a function cannot take a width parameter.
+* The feed framer keeps ``prev_valid_q`` beside ``prev_keep_q``, which resets to zero and would
+  serve alone, and holds the flags byte of the packet header without reading it. Synthesis drops
+  the byte. Removing either one, or folding the three field gather loops into one, cost the framer
+  between 90 and 290 ps of slack in trial syntheses, so the forms that keep its margin stay.
+* The parser's length prediction is one bit wider than it needs, its maximum length keeps its own
+  floor of 64 beside the register block's, and its IPv4 field offsets stay as numbers because
+  they are the standard header layout.
+* ``duplicates`` still lists about 200 pairs of places in ``rtl/``. Two were real repeats (the
+  decoder's terminate arms and the patch stage's field patches) and are folded into functions.
+  The rest share only the shape of port lists, declarations, reset blocks and assertions, or are
+  the RAM macro models, which mirror the platform's macros.
+* In the testbench the four lane models stay four named instances, because the tests address the
+  lanes by name, and each unit testbench keeps its own model.
