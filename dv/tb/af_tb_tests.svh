@@ -2571,7 +2571,12 @@ task automatic test_random();
   settle(3000);
   $display("tb: random %s: %0d frames, %0d good and %0d killed orders", mode_name(), frame_count,
            orders_good, orders_killed);
-  finish_test("orders_good orders_killed host_frames copy_flags_failed verdict_killed");
+  // In 40GBASE-R the margin holds most orders until their verdict, so a random run can end
+  // without a killed order. The kill and noise tests require them there.
+  finish_test({
+              "orders_good host_frames copy_flags_failed",
+              (mode == 2) ? "" : " orders_killed verdict_killed"
+              });
 endtask
 
 task automatic run_test(input string name);
