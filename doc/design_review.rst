@@ -89,7 +89,8 @@ covers it. The results are those of the named make targets on the release 1.0 co
        ``test-table-random-1`` to ``-3`` (a lookup in up to every cycle among host commands),
        refused templates in ``test-top-regs-10g``. Timing of the stage is measured by
        ``make synth``.
-     - All seven pass. ``make synth`` was not run for this table.
+     - All seven pass. ``make synth`` meets the clock by 110.6 ps, and no endpoint of the walk is
+       among its worst.
    * - 8
      - The block alone was reset in the middle of a host frame. The host kept sending, and the
        tail was sent as a new frame with a good FCS. The RX copy had the mirror fault.
@@ -166,7 +167,7 @@ A second reading of the architecture against the requirements found five more ca
      - ``test-txout-directed`` (transmitted BIP3 and BIP7 against the bench's own Clause 82
        table), ``test-deskew-directed`` (a corrupted BIP counted on its PCS lane only), and every
        40G top-level test, whose lane models and TX receiver compute BIP from the bit table.
-     - Both unit tests pass, and all 19 40G top-level targets and ``test-top-selftest-40g``.
+     - Both unit tests pass, and all 22 40G top-level targets and ``test-top-selftest-40g``.
    * - 15
      - After a block reset, a host DMA paused mid-frame with ``tvalid`` low. Software set the host
        TX enable before the next beat, and the tail was then sent as a new frame.
@@ -210,7 +211,7 @@ the changed architecture was reviewed again in the same way before the units wer
      - ``test-txout-random-1`` and ``-2`` (rounds two and three cycles apart, an idle inside a frame
        fails), and the TX receiver of every 40G top-level test, which fails on an idle inside a
        frame.
-     - Both pass (rounds two cycles apart 9,711 and 8,800 times, three apart 6,800 and 6,354 times),
+     - Both pass (rounds two cycles apart 9,568 and 8,680 times, three apart 6,795 and 6,386 times),
        and every 40G top-level target.
    * - 18
      - A fast-path start block written straight into the output FIFO could overtake the last
@@ -228,7 +229,7 @@ the changed architecture was reviewed again in the same way before the units wer
      - In 40GBASE-R two valid blocks of one receive lane are at least two cycles apart, which the
        marker lock asserts and the lane models keep.
      - Every 40G top-level test (the testbench's spacing monitor on ``rx_valid``).
-     - All 19 pass.
+     - All 22 pass.
    * - 20
      - The verdict bound was stated as 5 cycles, but a frame ending in the second half of a round
        gets its pass 6 cycles after its stamp.

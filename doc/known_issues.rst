@@ -1,29 +1,20 @@
 Known issues
 ============
 
-Each line is a feature not yet built, a missed target, a failing check or a known weakness, with
-its reason. None of them lets an order on a failed frame leave with a good FCS.
-
-Missed targets and failing checks
----------------------------------
-
-* Timing before layout: ``make synth`` on the shipped design misses the 2,500 ps clock at the slow
-  corner by 79.9 ps with an ideal clock on 17 endpoints. Sixteen run from the input ``tx_ready[0]``
-  into the output stage's round registers (``u_tx_lanes.head_q``), which the constraints take to
-  arrive 750 ps after the edge, a placeholder until the gearbox gives its budget. One runs in the
-  parser's live count (``u_frame_parser.expected_q`` to ``live``, -30.1 ps). The layout estimate
-  meets the clock by 0.9 ps. The feed walk, which missed by up to 232.8 ps before, now meets it by
-  more than 129 ps (none of its endpoints is among the 200 worst), and by 128 ps or more in every
-  trial run. Synthesis gives the same netlist for the same source, but a change
-  of structure anywhere moves unrelated paths by 100 ps or more, and in such runs the parser's live
-  count missed by up to 189 ps and the decoder, FCS check, TX framer and trigger table by up to
-  114 ps. Both the walk and the decoder with the FCS check had their timing passes, so the miss is
-  listed with this best figure. Layout meets the clock after routing (``make pnr``, see the
-  results in the README).
+Release 1.0 has every feature of the requirements and meets every target in the README's
+results. Each line below is a known weakness, with its reason. None of them lets an order on a
+failed frame leave with a good FCS.
 
 Weaknesses
 ----------
 
+* Timing before layout is fragile. ``make synth`` on release 1.0 meets the 2,500 ps clock at the
+  slow corner by 110.6 ps with an ideal clock, and its layout estimate by 4.0 ps. Synthesis gives
+  the same netlist for the same source, but a change of structure anywhere moves unrelated paths by
+  100 ps or more. Earlier versions of the same logic missed by up to 79.9 ps (the input
+  ``tx_ready[0]`` into the output stage, and the parser's live count), and the feed framer lost up
+  to 290 ps of its own slack from rewrites that kept its logic. A change therefore needs
+  ``make synth`` again, and layout (``make pnr``) has met the clock on every netlist it was given.
 * In 40GBASE-R a start block can be at ``tx_block`` 14 cycles after its completing block when a TX
   marker round follows the last round before the fire, one cycle over the 13 that the architecture
   budgeted (the pipeline table of the design document now gives 14). ``make latency-sweep-40g``
@@ -85,11 +76,8 @@ Weaknesses
 * The RAM macros are placed by hand (layout notes, Macro placement). Detailed routing is sensitive
   to where a register file's pin edge falls on the 48 nm grid of M5 tracks, and moving that column
   by 4 nm left 1,527 faults, so a moved macro must keep the rules given there. Routing closure is
-  shown on two netlists of the design, not for every netlist.
-* ``make pnr`` on the shipped design ends with 80 slew faults at WC over the 320 ps limit, on
-  buffers in the trigger table's channels (4 and 0 on two earlier netlists). Slew is not among the
-  layout targets, and the setup and hold figures include the slow edges. The repairs before
-  routing aim 20% below the limit.
+  shown on the netlists of release 1.0 and four earlier versions of the RTL, not for every
+  netlist.
 * Every input may change 0 ps after the edge while the clock tree arrives over 200 ps after it at
   BC, so layout pads the input paths with about 10,000 to 14,000 hold buffers. The port budgets
   are placeholders until the gearbox and host sides give theirs.
