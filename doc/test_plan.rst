@@ -322,8 +322,16 @@ STATUS read must obey the rules that hold at any instant: marker lock only with 
 lock on a lane the mode leaves unused, and a ``QUEUE_COUNT`` of 8 or less. Because the interface
 gives no delay from ``rx_block`` to STATUS, a lock field must read a value the model held in the
 last 16 cycles, with an allowance for lock acquisition, and ``QUEUE_COUNT`` may not exceed the
-orders the model had waiting. Each test ends by waiting for the queue to drain and fails if it
-does not.
+orders the model had waiting.
+
+Every top-level test ends in the same check. It drains the lane, the queue and the TX side, reads
+every counter and compares it with the model, as one value or as a range where the specification
+leaves the timing open. It then runs the model's final check for orders, host frames and copies
+never sent, and compares ``ORDER_GOOD`` and ``KILL`` with the orders decoded on the wire. Each
+comparison counts how often it was made, and the log's ``tb: compared`` line gives every count. A
+test fails if a comparison that its purpose needs was never made, for example killed orders in the
+kill tests or dropped copies in the host tests, and a queue that does not drain fails too. The
+cycle watchdog is a failure, so a test that runs out of cycles never passes.
 
 Netlist checks
 --------------
@@ -331,8 +339,8 @@ Netlist checks
 The netlists of synthesis and layout are proved equal to the RTL (``make equiv-synth``,
 ``make equiv``), with the RAM macros compared at their pins. The routed netlist runs the smoke
 tests of each mode and the 40GBASE-R kill smoke test from X under the unchanged testbench and
-reference model (``make gls``), which checks that reset brings the state these tests read to a
-known value. These checks belong to a release and are not part of CI.
+reference model (``make gls``), and the synthesized netlist runs the same tests
+(``make gls-synth``), which checks that reset brings the state these tests read to a known value. These checks belong to a release and are not part of CI.
 
 Cover points
 ------------
