@@ -93,9 +93,9 @@ ran in `bash .ci/run` on a clean clone.
 |---|---|---|---|
 | Clock at the ASAP7 slow corner before layout | 2,500 ps | met by 110.6 ps with an ideal clock, every endpoint; layout estimate +4.0 ps | `make synth` |
 | Each unit alone | 2,500 ps | every unit meets it between its own registers (smallest internal slack +227.6 ps, the TX framer); the parser, the trigger table and the output stage miss by 15.1 to 20.1 ps only from inputs that the unit runs take 750 ps late | `make synth-units` |
-| Layout at WC and BC | setup met at 2,500 ps at WC, hold met at BC, no DRC errors, every net routed | setup +255.3 ps at WC after routing (+35.1 ps after the clock tree), hold +13.4 ps at BC, 0 DRC and 0 antenna faults, every net routed, no slew, capacitance or fan-out faults, 544 s on six cores | `make pnr` |
-| Equivalence of the netlists with the RTL | a proof | proved for the synthesized netlist (352 s) and the routed netlist (134 s), 3,904 points each: the 461 output bits and the pins of the 17 macros | `make equiv-synth`, `make equiv` |
-| Gate-level simulation from X | the smoke tests pass, and control outputs are known after reset | 4 of 4 pass on the routed netlist and 4 of 4 on the synthesized netlist (10G, 25G and 40G smoke, 40G kill smoke), 2 to 5 s each | `make gls`, `make gls-synth` |
+| Layout at WC and BC | setup met at 2,500 ps at WC, hold met at BC, no DRC errors, every net routed | setup +255.3 ps at WC after routing (+35.1 ps after the clock tree), hold +13.4 ps at BC, 0 DRC and 0 antenna faults, every net routed, no slew, capacitance or fan-out faults, 424 s in the flow on six cores | `make pnr` |
+| Equivalence of the netlists with the RTL | a proof | proved for the synthesized netlist (339 s) and the routed netlist (116 s), 3,904 points each: the 461 output bits and the pins of the 17 macros | `make equiv-synth`, `make equiv` |
+| Gate-level simulation from X | the smoke tests pass, and control outputs are known after reset | 4 of 4 pass on the routed netlist and 4 of 4 on the synthesized netlist (10G, 25G and 40G smoke, 40G kill smoke), 3 to 6 s each | `make gls`, `make gls-synth` |
 | Line and branch coverage | 90% each, and the test plan's cover points | 98.5% of lines and 97.0% of branches of the RTL, all 54 cover points reached | `make coverage` |
 | Kill and deskew invariants | proved at small sizes | the kill proofs at full size, and the deskew's no-loss, order, read-out and alignment-hold properties proved by induction at FIFO depths 2 and 3 | `make formal` |
 | Mutants | every one caught, at most two waived | 43 rows: 41 killed, 2 waived with their reasons | `make mutants` |
