@@ -58,12 +58,16 @@ Lane ports
      - out
      - One-cycle request to the lane's gearbox to slip one bit. After a slip the lane ignores
        four valid blocks before it tests headers again. A valid block at ``rx_block`` in the cycle
-       of the pulse is the first of the four.
+       of the pulse is the first of the four. In 10GBASE-R and 25GBASE-R lanes 1 to 3 do not
+       slip, except that a slip decided in the last cycle of 40GBASE-R (the cycle in which
+       ``bvalid`` of the ``MODE`` write rises) still pulses in the first cycle of the new mode.
    * - ``tx_ready[3:0]``
      - in
      - Block request from the lane's TX gearbox. In 40GBASE-R the four requests arrive in the
        same cycle. In 10GBASE-R and 40GBASE-R two requests of one lane are at least two cycles apart
-       (0.39 requests per cycle), and in 25GBASE-R they can come in adjacent cycles.
+       (0.39 requests per cycle), and in 25GBASE-R they can come in adjacent cycles. From a
+       ``MODE`` write until the transmit side can have taken the new mode (see Enable and mode),
+       the requests must meet the rules of both the old and the new mode.
    * - ``tx_block[3:0][65:0]``
      - out
      - The block answering the request of the previous cycle, in the same bit order as
@@ -73,11 +77,11 @@ Lane ports
      - ``tx_ready`` delayed by exactly one cycle, in and out of reset. The block never fails to
        answer a request.
 
-In 10GBASE-R and 25GBASE-R only lane 0 is used. Lanes 1 to 3 ignore ``rx_block`` (their
-``rx_slip`` stays low) and answer their TX requests with a constant idle block. In 40GBASE-R all
-four lanes are used. The receive lanes may carry the PCS lanes in any order, with up to 32 blocks
-of skew between them, and TX lane *l* carries PCS lane *l*. Markers, marker lock, deskew and BIP
-are specified in the design document's 40GBASE-R section.
+In 10GBASE-R and 25GBASE-R only lane 0 is used. Lanes 1 to 3 ignore ``rx_block`` and answer
+their TX requests with a constant idle block. In 40GBASE-R all four lanes are used. The receive
+lanes may carry the PCS lanes in any order, with up to 32 blocks of skew between them, and TX lane
+*l* carries PCS lane *l*. Markers, marker lock, deskew and BIP are specified in the design
+document's 40GBASE-R section.
 
 AXI4-Lite register slave
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -151,12 +155,18 @@ RX copy master (AXI4-Stream, 128 bits)
      - Handshake. Once ``tvalid`` is high it stays high with the beat unchanged until ``tready``.
 
 Every frame that opens while the datapath is enabled is copied, good or bad, in the order of
-arrival. A frame is admitted when its first byte arrives only if the copy buffer (4,096 bytes) has
-room for a frame of ``MAX_FRAME`` bytes and fewer than 64 admitted frames wait in it. Otherwise it
-is dropped whole and ``COPY_DROP`` counts it, so a copied frame is never cut. A frame closed at
-``MAX_FRAME`` bytes is copied with those bytes and flagged failed. A frame closed with an error
-before its FCS is copied with the bytes that arrived. The first frame copied after a reset is
-flagged failed, because the host may still hold the head of a frame that the reset cut.
+arrival. The copy buffer holds 256 lines of 16 bytes, and each frame takes whole lines from its
+first byte. A frame is admitted when its first byte arrives only if the buffer has
+ceil(``MAX_FRAME`` / 16) free lines and fewer than 64 admitted frames wait in it. Otherwise it is
+dropped whole and ``COPY_DROP`` counts it, so a copied frame is never cut. Lines move from the
+buffer to a four-line output queue in front of ``m_axis_rx``. A line that has moved no longer
+takes room, and a frame whose last line has moved no longer counts as waiting. Up to 68 frames can
+therefore wait in all, 64 counted and four of one line each in the queue. For example, with
+``tready`` held low, ``MAX_FRAME`` at 64 and frames of 44 bytes (three lines each), 65 frames are
+admitted and the 66th is dropped. A frame closed at ``MAX_FRAME`` bytes is copied with those bytes
+and flagged failed. A frame closed with an error before its FCS is copied with the bytes that
+arrived. The first frame copied after a reset is flagged failed, because the host may still hold
+the head of a frame that the reset cut.
 
 Host TX slave (AXI4-Stream, 128 bits)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -234,12 +244,13 @@ largest cap). Lane 0 keeps its block lock across a mode change. Lanes 1 to 3 sea
 lock without counting in ``LOCK_LOSS`` or ``AM_LOCK_LOSS``.
 
 While ``ENABLE`` is low, block lock still runs, but no frame is opened. A frame open when
-``ENABLE`` falls is closed with an error and fails. In 40GBASE-R that frame ends with the blocks
-that have left the deskew by then, so it can hold up to 16 bytes fewer than the blocks that were at
-``rx_block`` before ``ENABLE`` fell, and a frame closed by a loss of signal ends the same way.
-Clearing ``ENABLE`` cancels every order that has not started (``CANCEL`` counts each). An order
-already on the wire is finished and committed by the usual rule. The TX lanes send idle blocks
-while no frame is under way.
+``ENABLE`` falls is closed with an error and fails. In 10GBASE-R and 25GBASE-R that frame ends
+with the block that was at ``rx_block`` in the cycle before ``bvalid`` of the clearing write
+rises. In 40GBASE-R it ends with the blocks that have left the deskew by then, so it can hold up to
+16 bytes fewer than the blocks that were at ``rx_block`` before ``ENABLE`` fell, and a frame closed
+by a loss of signal ends the same way. Clearing ``ENABLE`` cancels every order that has not started
+(``CANCEL`` counts each). An order already on the wire is finished and committed by the usual rule.
+The TX lanes send idle blocks while no frame is under way.
 
 Loss of signal
 ~~~~~~~~~~~~~~
@@ -606,13 +617,16 @@ cycle in which ``bvalid`` rises), and an event in that cycle is lost.
      - A decoded control block with an invalid type or control code, counted as ``SYNC_HDR`` is.
    * - 0x2014
      - ``SEQUENCE``
-     - A frame closed by a control block or a start (sequence error).
+     - A frame on the wire ended by a control block or a start (sequence error). A giant whose
+       wire frame ends this way counts here too.
    * - 0x2018
      - ``FRAME_PCS``
-     - A frame with an invalid block inside it, or closed with an error.
+     - A frame with an invalid block inside it, or closed with an error. Whether a giant also
+       counts here is free.
    * - 0x201C
      - ``FCS``
-     - A frame whose FCS is wrong.
+     - A frame whose FCS is wrong. Whether a frame closed with an error or at ``MAX_FRAME`` also
+       counts here is free.
    * - 0x2020
      - ``IP_HEADER``
      - An IPv4 frame whose version is not 4, whose IHL is under 5, whose total length is under
