@@ -336,16 +336,17 @@ Cycle 0 is the cycle in which the block that completes the trigger fields is at 
      - 6--8
      - 7--13
    * - Start block at ``tx_block``
-     - 7 to 9 (25G: 7)
+     - 7 to 9 (25G: 7 to 8)
      - 8 to 14 (8 to 13 without a TX marker round)
 
 The macro registers its own address, so the SRAM read and the compare share one cycle. The start
 block is a constant, and the fire register drives it straight into the output stage. The template
 RAM read starts from the compare stage, because the template index is in the table entry, so the
-first data beat is ready one cycle after the fire. The requirement is 16 cycles in every mode.
-``test-top-latency-10g`` measures 7 to 9 cycles, ``test-top-latency-25g`` 7 and
-``test-top-latency-fast-40g`` 8 to 13, and ``make latency-sweep-40g`` reaches 14 for these orders
-over its eight seeds.
+first data beat is ready one cycle after the fire. At 25GBASE-R about one cycle in 43 has no
+request, and a start block due in that cycle leaves one cycle later, at 8. The requirement is 16
+cycles in every mode. ``test-top-latency-10g`` measures 7 to 9 cycles, ``test-top-latency-25g`` 7
+and ``test-top-latency-fast-40g`` 8 to 13, and ``make latency-sweep-40g`` reaches 14 for these
+orders over its eight seeds.
 
 The decode stage handles two blocks in one cycle without putting slot 1 behind slot 0. Slot 1 is
 descrambled and classified both with the history that slot 0's block leaves and with the held
@@ -521,6 +522,11 @@ type byte. The walk follows the lengths to the payload end, ignoring any Etherne
   fields end inside it counts in ``MSG_MATCH`` and is looked up;
 * a matched message whose fields run past its length counts in ``FEED_OVERRUN`` and is skipped.
 
+The block cannot tell a frame's FCS from its payload before the frame ends, so headers, length
+fields and messages are read from the bytes as they arrive. In a frame that ends early, a UDP or
+packet header, a length field or a message that reaches into the last four bytes is read from them
+as from any other frame bytes.
+
 Fields are the instrument ID (u32), the price (s64) and the quantity (u32) at the template's
 offsets from the message start. Every field starts at offset 3 or more and the fields do not
 overlap, so a triggering message is at least 19 bytes, the last field of one message ends at
@@ -569,13 +575,14 @@ lookup counts in ``LOOKUPS``. The hit fires an order when all of these hold:
   for sense 1, signed);
 * the message quantity is at least the entry quantity;
 * the entry's order template is enabled;
-* the trigger frame is not known bad (otherwise ``TRIG_BAD`` counts and the arm stays set);
-* the order queue has room (otherwise ``QUEUE_FULL`` counts and the arm stays set).
+* the trigger frame is not known bad;
+* the order queue has room.
 
-A trigger whose frame is known bad while the queue is full counts only in ``TRIG_BAD``. A fire
-clears the arm in the same cycle as the test. An arm consumed by an order that is later
-killed or cancelled stays clear until the host arms it again. The order's quantity is the entry
-quantity.
+A hit that meets the first four conditions but does not fire keeps its arm and counts once, in
+``TRIG_BAD`` if its frame is known bad, whatever the queue's room, and otherwise in
+``QUEUE_FULL``. A hit that fails any of the first four counts in neither. A fire clears the arm in
+the same cycle as the test. An arm consumed by an order that is later killed or cancelled stays
+clear until the host arms it again. The order's quantity is the entry quantity.
 
 *Known bad* at fire covers every cause found in a block up to and including the one that completed
 the trigger fields. A cause found in a later block may or may not stop the fire. If the fire goes
@@ -774,10 +781,12 @@ enable bit and for reset are in the interface document.
 RX copy
 -------
 
-The copy unit repacks each frame to 16-byte lines from byte 0 and stores it whole. A frame is
-streamed to the host once it has ended, its last line is written and its verdict has arrived, and
-the verdict sets ``tuser[0]`` on its last beat. A frame is admitted at its first byte only if
-the buffer has room for ``MAX_FRAME`` bytes, so a copied frame is not cut for lack of room.
+The copy unit repacks each frame to 16-byte lines from byte 0 and stores it whole in a buffer of
+256 lines. A frame is streamed to the host once it has ended, its last line is written and its
+verdict has arrived, and the verdict sets ``tuser[0]`` on its last beat. Lines are read from the
+buffer into a four-line output queue in front of ``m_axis_rx``, and the free lines and the waiting
+frames are counted against the buffer's read pointer. A frame is admitted at its first byte by the
+rule of the interface document (RX copy master), so a copied frame is not cut for lack of room.
 
 A beat with ``close`` ends one frame and opens the next. The ended frame's last partial line is
 written first and counts in the room test of the new frame, whose bytes start a new line at byte
@@ -915,7 +924,11 @@ Every ``AM_INTERVAL`` + 1 rounds a marker round is sent instead, each lane with 
 BIP3 over its blocks since its previous marker. BIP3 is gathered from the lane registers in the
 cycle after each round, which is in time because rounds are two cycles apart. The first round
 after the output stage enters 40GBASE-R is a marker round, with BIP3 zero. Markers take no data and
-leave the scrambler alone, so a marker round only delays what follows.
+leave the scrambler alone, so a marker round only delays what follows. A marker round carries the
+``AM_MARKER`` and ``AM_BIP_POS`` values in force in the cycle of its request. After an
+``AM_INTERVAL`` write the next marker round comes once the data rounds since the previous one reach
+the new value. If they already have, it comes in the second round after the write takes effect at
+the latest.
 
 Between frames the stream's idles are sent as they come, and an idle fills any position the FIFO
 cannot. A start block in position *k* of a round goes out only with 5 - *k* blocks of its frame
