@@ -25,10 +25,11 @@ Weaknesses
   skew. At these sizes no lane goes 40 blocks without a marker slot, so the start guard never holds
   an attempt back, and the proofs rely on the FIFO overflow to end an attempt that started lanes at
   markers of different rounds. The stamp rule is checked only in simulation.
-* The RX copy holds at most 64 frames that wait for the host. A frame that opens while 64 are held
-  is dropped and counted in ``COPY_DROP`` even when the buffer has room for ``MAX_FRAME`` bytes.
-  Because 64 frames of four lines fill the buffer, this happens only while some of the waiting
-  frames are shorter than 49 bytes.
+* The RX copy counts at most 64 frames that wait for the host, leaving out those whose last line
+  has moved to the four-line output queue. A frame that opens while 64 are counted is dropped and
+  counted in ``COPY_DROP`` even when the buffer has the free lines it needs. Because 64 frames of
+  four lines fill the buffer, this happens only while some of the counted frames are shorter than
+  49 bytes.
 * The equivalence proofs let an x of the RTL take any value and do not look for glitches on clocks
   and resets, because the tool's rule for them needs the reset synchronizer paired one to one and
   the registers are matched freely.

@@ -82,12 +82,16 @@ ran in `bash .ci/run` on a clean clone.
 
 | Target | Requirement | 10GBASE-R | 25GBASE-R | 40GBASE-R | Make target |
 |---|---|---|---|---|---|
-| Latency, completing block to start block, TX idle, orders that start at once | 16 cycles or fewer | 7 to 9 cycles (96 orders, every request phase) | 7 cycles (96 orders) | 8 to 13 cycles (960 orders in two lane setups, every request phase, each PCS lane, 86 right after a TX marker round in the first); 8 to 14 cycles over eight seeds of `make latency-sweep-40g` (7,680 orders) | `test-top-latency-10g`, `-25g`, `test-top-latency-fast-40g` |
+| Latency, completing block to start block, TX idle, orders that start at once | 16 cycles or fewer | 7 to 9 cycles (96 orders, every request phase) | 7 cycles (96 orders); 7 to 8 by design, see below | 8 to 13 cycles (960 orders in two lane setups, every request phase, each PCS lane, 86 right after a TX marker round in the first); 8 to 14 cycles over eight seeds of `make latency-sweep-40g` (7,680 orders) | `test-top-latency-10g`, `-25g`, `test-top-latency-fast-40g` |
 | Latency of orders from a 60-byte template, which the 40G margin holds at their fire unless the frame has passed | none (held to the pre-FCS target) | | | 8 to 13 cycles (480 orders in two lane setups); 8 to 16 cycles over eight seeds of `make latency-sweep-40g` (3,840 orders) | `test-top-latency-40g` |
 | Latency registers against the ports | exact | every order of the latency tests | every order | every order, triggers completing in either slot of a beat | `test-top-latency-*` |
 | Pre-FCS start, trigger 64 bytes or more before the FCS | always, at 10G | 68 positions with the 60- and 256-byte templates, none late, smallest lead 3 cycles | | | `test-top-prefcs-10g` |
 | Back-to-back 64-byte frames at minimum gap | no message missed | 600 frames, all passed and looked up | 600 frames | 600 frames, with markers and skew | `test-top-b2b-10g`, `-25g`, `-40g` |
 | Noise at 1e-4 per block | no bad order escapes, no good order killed | 18,000 frames (6,000 long), 211 hit; orders started before their verdict: 98 killed, 9,595 passed; 71 cancelled; none killed on a good frame | 19,000 frames (7,000 long), 223 hit; 90 killed, 7,644 passed; 81 cancelled; none killed on a good frame | 22,000 frames on four lanes (10,000 long), 256 hit, 9 markers hit; 79 killed, 6,976 passed; 108 cancelled; none killed on a good frame | `test-top-noise-10g`, `-25g`, `-40g` |
+
+At 25GBASE-R about one cycle in 43 has no TX request, and a start block due in that cycle leaves
+one cycle later, so the design gives 7 to 8 cycles. `test-top-latency-25g` requests at that rate,
+with a new request phase for each order, and none of its 96 starts fell on a missing request.
 
 | Check | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -145,8 +149,8 @@ document lists its weaknesses, with a reason for each. The main ones are:
   apart without noticing. The frames then fail their FCS and their orders are killed.
 - Software cannot see when the transmit side has taken a new `MODE`, so it keeps the datapath
   disabled for a while after the write.
-- The RX copy holds at most 64 waiting frames, so a burst of short frames can be dropped while the
-  buffer still has room.
+- The RX copy counts at most 64 waiting frames, not those already in its four-line output queue,
+  so a burst of short frames can be dropped while the buffer still has room.
 - Timing before layout moves by 100 ps or more with unrelated changes of structure, and the port
   budgets are placeholders until the gearbox and host sides give theirs.
 - The deskew proofs run at FIFO depths of 2 and 3, not at the real 48 blocks.
