@@ -5,6 +5,7 @@ module tb_am_lock;
   localparam int unsigned PCS_LANE = 2;
   localparam int unsigned INTERVAL = 31;
   localparam int unsigned SHORT_INTERVAL = 15;
+  localparam int unsigned WIDE_INTERVAL = 1000;
   localparam logic [2:0] BIP_POS = 3'd1;
   localparam int unsigned HEADER_BIP_BIT0 = 3;
   localparam int unsigned HEADER_BIP_BIT1 = 4;
@@ -31,10 +32,13 @@ module tb_am_lock;
 
   always #1 clk = !clk;
 
-  // stream state: blocks sent since the last marker and the BIP3 owed at the next one
+  // Stream state: blocks sent since the last marker and the BIP3 owed at the next one. Like the
+  // transmit side, the far end sends its next marker at once when AM_INTERVAL is lowered below
+  // the blocks it has sent.
   int unsigned interval;
   int unsigned since_marker;
   logic [7:0] bip_acc;
+  bit sending_marker;
 
   int unsigned errors;
   int unsigned lock_losses;
@@ -82,7 +86,8 @@ module tb_am_lock;
   // restarts the BIP3, and a flipped data bit makes the next marker's BIP3 wrong.
   task automatic next_block(input bit damage_marker = 1'b0, input bit flip_bit = 1'b0);
     logic [BLOCK_W-1:0] block;
-    if (since_marker == interval) begin
+    sending_marker = (since_marker >= interval);
+    if (sending_marker) begin
       block = marker_block(PCS_LANE, bip_acc);
       if (damage_marker) begin
         block[2+8*((am.bip_pos[1:0]+1)%4)+:8] ^= 8'h01;
@@ -117,6 +122,47 @@ module tb_am_lock;
     end
   end
 
+  // Marker positions in lock. Every slot comes exactly AM_INTERVAL + 1 valid blocks after the slot
+  // or the gaining block before it, with AM_INTERVAL as it stood at that block.
+  bit position_valid;
+  bit gain_pending;
+  int unsigned slots_on_markers;
+  int unsigned position_blocks;
+  logic [15:0] position_interval;
+  logic [15:0] pending_interval;
+
+  always @(posedge clk) begin
+    if (!rst_n || !state.locked) begin
+      position_valid   <= 1'b0;
+      slots_on_markers <= 0;
+    end
+    if (rst_n && state.locked && gain_pending) begin
+      position_valid <= 1'b1;
+      position_blocks <= 0;
+      position_interval <= pending_interval;
+    end
+    gain_pending <= 1'b0;
+    if (rst_n && used && block_locked && lane_blk.valid) begin
+      if (!state.locked) begin
+        gain_pending <= 1'b1;
+        pending_interval <= am.interval;
+      end else if (state.marker) begin
+        if (position_valid && (position_blocks != 32'(position_interval))) begin
+          fail($sformatf(
+               "marker slot after %0d blocks, expected %0d", position_blocks, position_interval));
+        end
+        position_blocks   <= 0;
+        position_interval <= am.interval;
+        slots_on_markers  <= sending_marker ? slots_on_markers + 1 : 0;
+      end else begin
+        if (position_valid && (position_blocks >= 32'(position_interval))) begin
+          fail($sformatf("no marker slot after %0d blocks", position_blocks));
+        end
+        position_blocks <= position_blocks + 1;
+      end
+    end
+  end
+
   task automatic expect_lock(input bit locked, input string step);
     @(negedge clk);
     if (state.locked !== locked) begin
@@ -146,7 +192,58 @@ module tb_am_lock;
     end
   endtask
 
+  // Interval test case: AM_INTERVAL written at both ends once AT blocks have followed the last
+  // marker. The lane may lose lock once, must find two markers in a row at its slots again within
+  // twelve markers, and then keep them through three more without a BIP error.
+  int unsigned interval_cases;
+
+  task automatic interval_case(input int unsigned at, input int unsigned to);
+    int unsigned from;
+    int unsigned losses;
+    int unsigned relock_losses;
+    int unsigned bips;
+    int unsigned markers;
+    int unsigned slots_before;
+    from   = interval;
+    losses = lock_losses;
+    while (since_marker < at) begin
+      next_block();
+    end
+    am.interval = 16'(to);
+    interval = to;
+    slots_before = slots;
+    markers = 0;
+    do begin
+      to_marker();
+      markers++;
+      @(negedge clk);
+    end while (!(state.locked && (slots_on_markers >= 2) &&
+                 (slots_on_markers <= slots - slots_before)) && (markers < 12));
+    expect_lock(1'b1, $sformatf("AM_INTERVAL %0d to %0d", from, to));
+    bips = bip_errors[PCS_LANE];
+    relock_losses = lock_losses;
+    repeat (3) to_marker();
+    if (slots_on_markers < 5) begin
+      fail($sformatf("AM_INTERVAL %0d to %0d: a marker slot missed after relock", from, to));
+    end
+    expect_counts(relock_losses, bips, $sformatf(
+                  "three markers after AM_INTERVAL %0d to %0d", from, to));
+    if (lock_losses > losses + 1) begin
+      fail($sformatf("AM_INTERVAL %0d to %0d: %0d lock losses", from, to, lock_losses - losses));
+    end
+    $display(
+        "tb_am_lock: AM_INTERVAL %0d to %0d after %0d blocks, %0d lock loss, slots on markers after %0d markers",
+        from, to, at, lock_losses - losses, markers);
+    interval_cases++;
+  endtask
+
+  string test_name;
+
   initial begin
+    if (!$value$plusargs("test=%s", test_name)) begin
+      test_name = "directed";
+    end
+    interval_cases = 0;
     used = 1'b1;
     block_locked = 1'b1;
     am = '0;
@@ -163,6 +260,46 @@ module tb_am_lock;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
+    if (test_name == "interval") begin
+      run_interval_test();
+    end else begin
+      run_directed_test();
+    end
+
+    repeat (4) @(negedge clk);
+    $display("tb_am_lock: %0d marker slots, %0d lock losses, %0d errors", slots, lock_losses,
+             errors);
+    if (errors == 0) begin
+      $display("tb_am_lock: PASS");
+    end else begin
+      $display("tb_am_lock: FAIL");
+    end
+    $finish;
+  end
+
+  // Lowered below the blocks sent since the last marker, lowered above them, and raised, each
+  // raised back to 1000 in turn.
+  task automatic run_interval_test();
+    am.interval = 16'(WIDE_INTERVAL);
+    interval = WIDE_INTERVAL;
+    to_marker();
+    to_marker();
+    expect_lock(1'b1, "second marker");
+    interval_case(620, 400);
+    interval_case(50, 1000);
+    interval_case(700, 250);
+    interval_case(100, 1000);
+    interval_case(900, 100);
+    interval_case(10, 1000);
+    interval_case(500, 800);
+    interval_case(600, 1500);
+    interval_case(700, 1000);
+    if (interval_cases != 9) begin
+      fail("an AM_INTERVAL case was not run");
+    end
+  endtask
+
+  task automatic run_directed_test();
     // lock on the second marker
     to_marker();
     expect_lock(1'b0, "first marker");
@@ -222,21 +359,11 @@ module tb_am_lock;
     expect_lock(1'b1, "new interval");
     repeat (3) to_marker();
     expect_counts(2, 1, "new interval");
-
-    repeat (4) @(negedge clk);
-    $display("tb_am_lock: %0d marker slots, %0d lock losses, %0d errors", slots, lock_losses,
-             errors);
-    if (errors == 0) begin
-      $display("tb_am_lock: PASS");
-    end else begin
-      $display("tb_am_lock: FAIL");
-    end
-    $finish;
-  end
+  endtask
 
   // cycle watchdog
   initial begin
-    repeat (200000) @(posedge clk);
+    repeat ($test$plusargs("test=interval") ? 2000000 : 200000) @(posedge clk);
     $display("tb_am_lock: FAIL (watchdog)");
     $finish;
   end

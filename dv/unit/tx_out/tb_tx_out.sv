@@ -214,6 +214,7 @@ module tb_tx_out;
   spacing_e spacing;
   int unsigned directed_index;
   bit mode_test;
+  bit interval_test;
   af_mode_e request_mode;
 
   // framer model: the stream of blocks the framer would deliver, two slots at most per cycle
@@ -654,6 +655,34 @@ module tb_tx_out;
   bit quiet_prev;
   bit next_started_old;
 
+  // Marker rounds. A round follows AM_INTERVAL as it stood in its request cycle or in the cycle
+  // before, so where the two differ either spacing is accepted and the lanes tell which was used.
+  int unsigned since_marker;
+  int unsigned last_spacing;
+  int unsigned cov_either;
+  logic [15:0] interval_request_q;
+  logic [15:0] interval_before_q;
+
+  always_ff @(posedge clk) begin
+    interval_request_q <= cfg.am.interval;
+    interval_before_q  <= interval_request_q;
+  end
+
+  function automatic bit marker_round(input logic [BLOCK_W-1:0] lane_0);
+    bit due_now;
+    bit due_before;
+    if (rounds == 0) begin
+      return 1'b1;
+    end
+    due_now = (since_marker >= 32'(interval_request_q));
+    due_before = (since_marker >= 32'(interval_before_q));
+    if (due_now == due_before) begin
+      return due_now;
+    end
+    cov_either++;
+    return (lane_0 == expected_marker(0, bip_acc[0]));
+  endfunction
+
   function automatic void check_block(input logic [BLOCK_W-1:0] plain, input int unsigned pos,
                                       ref bit order_start, ref logic [STAMP_W-1:0] start_stamp);
     expect_t want;
@@ -765,7 +794,7 @@ module tb_tx_out;
         if (tx_valid != '1) begin
           fail("40GBASE-R lanes answered apart");
         end
-        if ((rounds % (32'(cfg.am.interval) + 1)) == 0) begin
+        if (marker_round(tx_block[0])) begin
           for (int unsigned lane = 0; lane < LANES; lane++) begin
             logic [BLOCK_W-1:0] marker;
             marker = expected_marker(lane, (rounds == 0) ? 8'h00 : bip_acc[lane]);
@@ -775,11 +804,14 @@ module tb_tx_out;
             bip_acc[lane] <= clause82_bip(tx_block[lane]);
           end
           cov_markers++;
+          last_spacing = since_marker;
+          since_marker = 0;
         end else begin
           for (int unsigned lane = 0; lane < LANES; lane++) begin
             bip_acc[lane] <= bip_acc[lane] ^ clause82_bip(tx_block[lane]);
             check_block(descramble(tx_block[lane]), lane, order_start, start_stamp);
           end
+          since_marker++;
         end
         rounds++;
       end
@@ -989,6 +1021,63 @@ module tb_tx_out;
     mode_cases++;
   endtask
 
+  // Interval test case. With the datapath disabled and the lanes in 40GBASE-R, AM_INTERVAL is
+  // written once at least AT data rounds have gone out since the last marker round, in a request
+  // cycle or in a cycle between rounds. The next marker round must come after exactly TO data
+  // rounds if fewer had gone out, else in the first or second round after the write. A round in
+  // the cycle of the write may still follow the old interval.
+  localparam int unsigned INTERVAL_WAIT_CYCLES = 20000;
+  int unsigned interval_cases;
+
+  task automatic interval_case(input int unsigned at, input int unsigned to, input bit in_round);
+    int unsigned from;
+    int unsigned sent;
+    int unsigned markers;
+    int unsigned waited;
+    bit spacing_ok;
+
+    // A round answered in the cycle before is not yet in since_marker, so we write only after a
+    // cycle without a request.
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+      if (waited > INTERVAL_WAIT_CYCLES) begin
+        $fatal(1, "tb_tx_out: FAIL, %0d rounds after a marker never reached", at);
+      end
+    end while ((since_marker < at) || (tx_valid != '0) || (tx_ready[0] != in_round));
+    from = cfg.am.interval;
+    sent = since_marker;
+    markers = cov_markers;
+    cfg.am.interval = 16'(to);
+
+    waited = 0;
+    while (cov_markers == markers) begin
+      @(negedge clk);
+      waited++;
+      if (waited > INTERVAL_WAIT_CYCLES) begin
+        $fatal(1, "tb_tx_out: FAIL, no marker round after AM_INTERVAL %0d to %0d", from, to);
+      end
+    end
+    spacing_ok = (sent < to) ? (last_spacing == to)
+        : ((last_spacing == sent) || (last_spacing == sent + 1));
+    if (in_round && (sent >= from) && (last_spacing == sent)) begin
+      spacing_ok = 1'b1;
+    end
+    if (!spacing_ok) begin
+      fail($sformatf(
+           "AM_INTERVAL %0d to %0d after %0d rounds, next marker after %0d rounds",
+           from,
+           to,
+           sent,
+           last_spacing
+           ));
+    end
+    $display("tb_tx_out: AM_INTERVAL %0d to %0d after %0d rounds, %s, next marker after %0d rounds",
+             from, to, sent, in_round ? "in a request cycle" : "between rounds", last_spacing);
+    interval_cases++;
+  endtask
+
   task automatic reset_check();
     ready_on = 1'b1;
     wide = 1'b0;
@@ -1009,6 +1098,11 @@ module tb_tx_out;
     end
     directed = (test_name == "directed");
     mode_test = 1'b0;
+    interval_test = 1'b0;
+    interval_cases = 0;
+    since_marker = 0;
+    last_spacing = 0;
+    cov_either = 0;
     mode_cases = 0;
     behind_old = 0;
     behind_new = 0;
@@ -1043,6 +1137,9 @@ module tb_tx_out;
     end else if (test_name == "random-2") begin
       cfg.am.interval = 16'd20;
       cfg.am.bip_pos  = 3'd5;
+    end else if (test_name == "interval") begin
+      interval_test   = 1'b1;
+      cfg.am.interval = 16'd1000;
     end else if (test_name == "mode-change") begin
       mode_test = 1'b1;
       cfg.am.interval = 16'd4;
@@ -1074,6 +1171,28 @@ module tb_tx_out;
           end
         end
       end
+    end else if (interval_test) begin
+      // Lowered below the rounds sent, lowered above them, to them and just past them, and
+      // raised, each raised back to 1000 in turn. The last case raises the interval in the very
+      // round that is due under the old one.
+      enter_mode(MODE_40G);
+      interval_case(500, 100, 1'b0);
+      interval_case(50, 1000, 1'b0);
+      interval_case(620, 400, 1'b1);
+      interval_case(300, 1000, 1'b0);
+      interval_case(700, 250, 1'b0);
+      interval_case(100, 1000, 1'b1);
+      interval_case(900, 399, 1'b1);
+      interval_case(10, 1000, 1'b0);
+      interval_case(800, 100, 1'b0);
+      interval_case(99, 1000, 1'b1);
+      interval_case(500, 800, 1'b0);
+      interval_case(600, 601, 1'b1);
+      interval_case(600, 600, 1'b0);
+      interval_case(300, 1500, 1'b1);
+      interval_case(700, 1000, 1'b0);
+      interval_case(1000, 1200, 1'b1);
+      interval_case(100, 1200, 1'b0);
     end else if (directed) begin
       // every length from 60 to 78 with every frame kind and verdict, single lane then 40GBASE-R
       run_frames(95, SPACE_RANDOM);
@@ -1106,7 +1225,13 @@ module tb_tx_out;
     $display("tb_tx_out: rounds at spacing 2 %0d, at spacing 3 %0d", cov_spacing[2],
              cov_spacing[3]);
 
-    if (mode_test) begin
+    if (interval_test) begin
+      $display("tb_tx_out: %0d AM_INTERVAL writes, %0d rounds where either interval held",
+               interval_cases, cov_either);
+      if ((interval_cases != 17) || (cov_either == 0)) begin
+        fail("an AM_INTERVAL case was not run");
+      end
+    end else if (mode_test) begin
       $display(
           "tb_tx_out: %0d mode changes with a frame in flight, next frame behind in the old mode %0d, in the new mode %0d",
           mode_cases, behind_old, behind_new);

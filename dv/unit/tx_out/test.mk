@@ -27,6 +27,13 @@ test-txout-random-2: $(TXOUT_BUILD)/tb.f
 test-txout-mode-change: $(TXOUT_BUILD)/tb.f
 	$(call txout_run,mode-change,$(shell expr $(TXOUT_SEED) + 3),$(call sim_plusarg,test=mode-change))
 
+# AM_INTERVAL written in 40GBASE-R with the datapath disabled, lowered and raised around the rounds
+# already sent
+.PHONY: test-txout-interval
+test-txout-interval: $(TXOUT_BUILD)/tb.f
+	$(call txout_run,interval,$(shell expr $(TXOUT_SEED) + 4),$(call sim_plusarg,test=interval))
+
 # every TX output test
 .PHONY: test-txout
-test-txout: test-txout-directed test-txout-random-1 test-txout-random-2 test-txout-mode-change
+test-txout: test-txout-directed test-txout-random-1 test-txout-random-2 test-txout-mode-change \
+  test-txout-interval
