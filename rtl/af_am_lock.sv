@@ -206,6 +206,8 @@ module af_am_lock
   logic locked_q;
   logic marker_q;
   logic [PCS_W-1:0] candidate_lane_q;
+  logic [INTERVAL_W:0] chk_blocks_q;
+  logic [INTERVAL_W-1:0] chk_interval_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -218,6 +220,19 @@ module af_am_lock
       locked_q         <= locked;
       marker_q         <= take && match[candidate_lane];
       candidate_lane_q <= candidate_lane;
+    end
+  end
+
+  // valid blocks since the last marker position, and the interval taken there
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_blocks_q   <= '0;
+      chk_interval_q <= '0;
+    end else if (gain || slot) begin
+      chk_blocks_q   <= '0;
+      chk_interval_q <= am.interval;
+    end else if (take) begin
+      chk_blocks_q <= chk_blocks_q + 1'b1;
     end
   end
 
@@ -242,5 +257,12 @@ module af_am_lock
   assert property (@(posedge clk) disable iff (!rst_n)
       locked && !locked_q |-> marker_q && (pcs_lane == candidate_lane_q))
   else $error("af_am_lock: lock gained without a matching marker");
+
+  // AM_INTERVAL can be written while the lane holds lock. Each slot is placed with the value that
+  // stood at the slot or gaining block before it, so a write moves the slot after the next one.
+  a_slot_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take && locked |-> (slot == (chk_blocks_q == {1'b0, chk_interval_q})))
+  else $error("af_am_lock: marker slot misplaced after %0d blocks", $sampled(chk_blocks_q));
 
 endmodule

@@ -611,6 +611,7 @@ module af_tx_lanes
 
   // checks
   logic [INTERVAL_W:0] chk_rounds_q;
+  logic [INTERVAL_W:0] chk_interval_q;
   logic chk_marker_seen_q;
   logic [LANES-1:0] chk_head_match;
   logic [2*USED_STATES-1:0] chk_round_state;
@@ -625,6 +626,14 @@ module af_tx_lanes
     end else if (wide_round) begin
       chk_rounds_q <= marker_round ? '0 : chk_rounds_q + 1'b1;
       chk_marker_seen_q <= chk_marker_seen_q || marker_round;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_interval_q <= '0;
+    end else begin
+      chk_interval_q <= {1'b0, cfg.am.interval};
     end
   end
 
@@ -729,11 +738,19 @@ module af_tx_lanes
   assert property (@(posedge clk) disable iff (!rst_n) wide_round |=> !tx_ready[0])
   else $error("af_tx_lanes: 40GBASE-R rounds in adjacent cycles");
 
+  // AM_INTERVAL can be written at any round while the datapath is disabled. A round follows the
+  // value of the cycle before it, because the marker compare is registered. So a marker comes once
+  // the rounds since the last one reach the new value, or at the first round after the write if
+  // they already have, and with a steady value the spacing is exactly the interval.
   a_marker_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wide_round && marker_round && chk_marker_seen_q
-    |-> (chk_rounds_q == {1'b0, cfg.am.interval}))
-  else $error("af_tx_lanes: marker after %0d rounds", chk_rounds_q);
+    wide_round && marker_round && chk_marker_seen_q |-> (chk_rounds_q >= chk_interval_q))
+  else $error("af_tx_lanes: marker after %0d rounds", $sampled(chk_rounds_q));
+
+  a_marker_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wide_round && chk_marker_seen_q && (chk_rounds_q >= chk_interval_q) |-> marker_round)
+  else $error("af_tx_lanes: no marker after %0d rounds", $sampled(chk_rounds_q));
 
   a_first_marker :
   assert property (@(posedge clk) disable iff (!rst_n)
