@@ -925,10 +925,12 @@ BIP3 over its blocks since its previous marker. BIP3 is gathered from the lane r
 cycle after each round, which is in time because rounds are two cycles apart. The first round
 after the output stage enters 40GBASE-R is a marker round, with BIP3 zero. Markers take no data and
 leave the scrambler alone, so a marker round only delays what follows. A marker round carries the
-``AM_MARKER`` and ``AM_BIP_POS`` values in force in the cycle of its request. After an
-``AM_INTERVAL`` write the next marker round comes once the data rounds since the previous one reach
-the new value. If they already have, it comes in the second round after the write takes effect at
-the latest.
+``AM_MARKER`` and ``AM_BIP_POS`` values in force in the cycle of its request, and follows the
+``AM_INTERVAL`` value of the cycle before its request. After an ``AM_INTERVAL`` write the next
+marker round therefore comes once the data rounds since the previous one reach the new value. If
+they already have, it comes in the second round after the write takes effect at the latest. A
+round requested in the first cycle after the write takes effect still follows the old value, so a
+raise that lands there can leave one more marker at the old spacing.
 
 Between frames the stream's idles are sent as they come, and an idle fills any position the FIFO
 cannot. A start block in position *k* of a round goes out only with 5 - *k* blocks of its frame
