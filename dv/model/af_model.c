@@ -100,7 +100,7 @@ enum { ALIGN_IDLE, ALIGN_ATTEMPT, ALIGN_DONE };
 
 struct frame_rec {
   int verdict;
-  int feed_valid;
+  int feed_valid, either;
   unsigned channel, seq, count;
   unsigned long long close_cycle;
 };
@@ -116,7 +116,7 @@ struct rx_frame {
   int l2_done, ipv4, tags, h;
   int ip_done, ip_bad, ihl, total, mf_or_offset, proto, ip_dst;
   int udp_done, udp_bad, udp_dst, udp_len, udp_start;
-  int feed, feed_done, walk_end;
+  int feed, feed_done, walk_end, either;
   unsigned payload_end, walk_pos;
   int msg_pending;
   unsigned msg_field_end, msg_instr_off, msg_price_off, msg_qty_off;
@@ -204,7 +204,8 @@ static struct {
   unsigned event_next;
 
   unsigned seq_expected[AF_NUM_CHANNELS], seq_expected_prev[AF_NUM_CHANNELS];
-  unsigned long long seq_valid, seq_valid_prev;
+  unsigned long long seq_valid, seq_valid_prev, seq_unsure;
+  int group_either;
 
   struct lane lanes[LANES];
   int rx_state, rx_start_lane4;
@@ -497,6 +498,34 @@ static int group_match(unsigned addr, unsigned port)
   return 0;
 }
 
+/* While group writes race feed frames on purpose, a frame sent to a programmed group's address and
+   port may have seen either value of its ENABLE. Such a frame is walked as a feed frame whose counts
+   and orders are all optional, and its channel's sequence state becomes unknown until the clear. */
+static int group_decide(struct rx_frame *f, unsigned addr, unsigned port)
+{
+  int g;
+  if (m.group_either)
+    for (g = 0; g < AF_NUM_GROUPS; g++)
+      if (m.group_addr[g] == addr && (m.group_port[g] & 0xFFFFu) == port) {
+        f->either = 1;
+        return 1;
+      }
+  return group_match(addr, port);
+}
+
+static void feed_count(const struct rx_frame *f, unsigned index)
+{
+  if (f->either)
+    count_maybe(index);
+  else
+    count(index);
+}
+
+void afm_group_either(unsigned on)
+{
+  m.group_either = on != 0;
+}
+
 static void fire(struct rx_frame *f, unsigned instr, uint64_t price, unsigned qty);
 
 static void walk(struct rx_frame *f)
@@ -522,7 +551,7 @@ static void walk(struct rx_frame *f)
     }
     if (pos + 2 > f->payload_end) {
       if (f->len > pos) {
-        count(AF_CNT_FEED_TRUNC);
+        feed_count(f, AF_CNT_FEED_TRUNC);
         f->walk_end = 1;
       }
       return;
@@ -531,12 +560,12 @@ static void walk(struct rx_frame *f)
       return;
     length = f->bytes[pos] | (unsigned)f->bytes[pos + 1] << 8;
     if (length < 8) {
-      count(AF_CNT_FEED_SHORT);
+      feed_count(f, AF_CNT_FEED_SHORT);
       f->walk_end = 1;
       return;
     }
     if (pos + length > f->payload_end) {
-      count(AF_CNT_FEED_TRUNC);
+      feed_count(f, AF_CNT_FEED_TRUNC);
       f->walk_end = 1;
       return;
     }
@@ -562,7 +591,7 @@ static void walk(struct rx_frame *f)
     if (qty_off + 4 > field_end)
       field_end = qty_off + 4;
     if (field_end > length) {
-      count(AF_CNT_FEED_OVERRUN);
+      feed_count(f, AF_CNT_FEED_OVERRUN);
       continue;
     }
     f->msg_pending = 1;
@@ -676,13 +705,13 @@ static void parse_headers(struct rx_frame *f)
       count_bool(AF_CNT_UDP_LENGTH, !f->ip_bad, 1);
       mark_bad(f);
     }
-    matched = group_match((unsigned)f->ip_dst, (unsigned)f->udp_dst);
+    matched = group_decide(f, (unsigned)f->ip_dst, (unsigned)f->udp_dst);
     if (matched && !f->ip_bad && !f->udp_bad) {
       f->feed = 1;
-      count(AF_CNT_FEED_FRAMES);
+      feed_count(f, AF_CNT_FEED_FRAMES);
       f->payload_end = u + (unsigned)f->udp_len;
       if (f->udp_len < 16) {
-        count(AF_CNT_FEED_HEADER);
+        feed_count(f, AF_CNT_FEED_HEADER);
         f->feed = 0;
       }
     } else if (matched) {
@@ -696,11 +725,12 @@ static void parse_headers(struct rx_frame *f)
     if (f->len < p + 8)
       return;
     if (f->bytes[p] >= AF_NUM_CHANNELS) {
-      count(AF_CNT_FEED_HEADER);
+      feed_count(f, AF_CNT_FEED_HEADER);
       f->feed = 0;
       return;
     }
     rec->feed_valid = 1;
+    rec->either = f->either;
     rec->channel = f->bytes[p];
     rec->count = f->bytes[p + 2] | (unsigned)f->bytes[p + 3] << 8;
     rec->seq = get32le(&f->bytes[p + 4]);
@@ -738,6 +768,14 @@ static void sequence_update(struct frame_rec *rec)
   int delta;
   memcpy(m.seq_expected_prev, m.seq_expected, sizeof m.seq_expected);
   m.seq_valid_prev = m.seq_valid;
+  if (rec->either || (m.seq_unsure >> c & 1)) {
+    m.seq_unsure |= 1ULL << c;
+    count_maybe(AF_CNT_SEQ_GAP);
+    count_maybe(AF_CNT_SEQ_DUP);
+    m.seq_valid |= 1ULL << c;
+    m.seq_expected[c] = next;
+    return;
+  }
   if (!(m.seq_valid >> c & 1)) {
     m.seq_valid |= 1ULL << c;
     m.seq_expected[c] = next;
@@ -1340,6 +1378,13 @@ static void deskew_block(unsigned lane, unsigned long long payload, unsigned syn
   read_out();
 }
 
+/* A write can lower AM_INTERVAL below the blocks a lane has counted since its marker. The next
+   block is then taken as its slot, so that the lane does not wait for its count to wrap. */
+static int interval_due(unsigned long long count)
+{
+  return count >= m.am_interval + 1ULL;
+}
+
 /* one block of a lane that holds block lock in 40GBASE-R */
 static void am_block(unsigned lane, unsigned long long payload, unsigned sync, unsigned long long cycle)
 {
@@ -1354,7 +1399,7 @@ static void am_block(unsigned lane, unsigned long long payload, unsigned sync, u
         a->candidate = match;
         a->count = 0;
       }
-    } else if (++a->count == m.am_interval + 1) {
+    } else if (interval_due(++a->count)) {
       if (match == a->candidate) {
         a->locked = 1;
         a->pcs = match;
@@ -1370,7 +1415,7 @@ static void am_block(unsigned lane, unsigned long long payload, unsigned sync, u
     return;
   }
 
-  if (++a->count == m.am_interval + 1) {
+  if (interval_due(++a->count)) {
     slot = 1;
     a->count = 0;
     if (match == a->pcs) {
@@ -1861,8 +1906,8 @@ static void fire(struct rx_frame *f, unsigned instr, uint64_t price, unsigned qt
   int pending, kind;
   unsigned before = m.order_count;
 
-  count(AF_CNT_MSG_MATCH);
-  count(AF_CNT_LOOKUPS);
+  feed_count(f, AF_CNT_MSG_MATCH);
+  feed_count(f, AF_CNT_LOOKUPS);
   table_view(set, 0, now_ways);
   evaluate(known_bad, instr, price, qty, now_ways, &now);
   pending = table_view(set, 1, old_ways);
@@ -1891,6 +1936,9 @@ static void fire(struct rx_frame *f, unsigned instr, uint64_t price, unsigned qt
     kind = FIRE_SURE;
   if (now.trig_bad || old.trig_bad)
     count_maybe(AF_CNT_TRIG_BAD);
+
+  if (f->either)
+    kind = FIRE_MAYBE_ARM;
 
   /* The live count may see the excess length in this block or the next. */
   if (f->long_bad && kind == FIRE_SURE)
@@ -2624,6 +2672,7 @@ static void counters_clear(void)
   memset(m.seq_expected_prev, 0, sizeof m.seq_expected_prev);
   m.seq_valid = 0;
   m.seq_valid_prev = 0;
+  m.seq_unsure = 0;
 }
 
 /* The blocks still on their way to the decoder when the mode changes are decoded in the new mode,
@@ -2934,11 +2983,15 @@ int afm_reg_read_check(unsigned addr, unsigned data, unsigned resp)
     return expect(addr, data, 0);
   if (addr >= AF_SEQ_EXPECTED(0) && addr < AF_SEQ_EXPECTED(AF_NUM_CHANNELS)) {
     unsigned c = (addr - AF_SEQ_EXPECTED(0)) / 4;
+    if (m.seq_unsure >> c & 1)
+      return expect(addr, data, data);
     return expect_either(addr, data, m.seq_expected[c], m.seq_expected_prev[c]);
   }
   if (addr == AF_SEQ_VALID(0) || addr == AF_SEQ_VALID(1)) {
     int shift = addr == AF_SEQ_VALID(0) ? 0 : 32;
-    return expect_either(addr, data, (unsigned)(m.seq_valid >> shift), (unsigned)(m.seq_valid_prev >> shift));
+    unsigned unsure = (unsigned)(m.seq_unsure >> shift);
+    return expect_either(addr, data & ~unsure, (unsigned)(m.seq_valid >> shift) & ~unsure,
+                         (unsigned)(m.seq_valid_prev >> shift) & ~unsure);
   }
   return 0;
 }

@@ -37,6 +37,12 @@ void afm_rx_slip(unsigned lane);
    block may give some cycles after the failing header. */
 void afm_slip_reports(unsigned on);
 
+/* Optional. Nonzero while group writes race feed frames on purpose: a frame sent to a
+   programmed group's address and port may then be a feed frame or not, whatever the group's
+   ENABLE, and its counts, orders and channel sequence state become optional. Cleared by
+   afm_reset. */
+void afm_group_either(unsigned on);
+
 /* host TX stream */
 void afm_host_tx_byte(unsigned b);
 int afm_host_tx_end(unsigned abort_flag);
