@@ -2604,6 +2604,9 @@ task automatic run_test(input string name);
     "regs": test_regs();
     "random": test_random();
     "skew-edge": test_skew_edge();
+    "am-interval": test_am_interval();
+    "group-race": test_group_race();
+    "udp-short": test_udp_short();
     default: begin
       fail($sformatf("unknown test %s", name));
       $fatal(1, "tb: unknown test");
@@ -2724,4 +2727,411 @@ task automatic test_skew_edge();
     if (counter_delta(43) != frames_sent) fail("triggers not looked up at the bound");
   end
   finish_test();
+endtask
+
+//----------------------------------------------------------------------------------------------
+// AM_INTERVAL written while the 40GBASE-R datapath is disabled
+//----------------------------------------------------------------------------------------------
+
+// The write takes effect in the cycle whose edge reg_write returns after, so the rounds the TX
+// receiver has counted by then are the rounds sent before it. When they already reach the new
+// interval, the marker round may come in the first or the second round after the write.
+task automatic am_interval_write(input int unsigned value, input string label,
+                                 inout int unsigned checked);
+  int unsigned sent;
+  int unsigned markers_before;
+  longint unsigned written_cycle;
+
+  repeat ($urandom_range(2, 0)) @(posedge clk);
+  reg_write(addr(R_AM_INTERVAL), value);
+  written_cycle = cycle;
+  sent = tx40_rounds;
+  am_interval = value;
+  tx40_grace = (sent >= value) ? 1 : 0;
+  markers_before = tx40_markers;
+  $display("tb: %s: AM_INTERVAL %0d written in cycle %0d, %0d rounds after the last marker round",
+           label, value, written_cycle, sent);
+
+  // the next marker round, then three at the new interval
+  for (int i = 0; i < 4; i++) begin
+    for (int waited = 0; tx40_markers == markers_before + i; waited++) begin
+      if (waited > 4 * (value + 1100)) begin
+        fail($sformatf("%s: no TX marker round within %0d cycles", label, waited));
+        return;
+      end
+      @(posedge clk);
+    end
+  end
+  checked++;
+endtask
+
+task automatic test_am_interval();
+  int unsigned checked = 0;
+  int unsigned sent;
+  int unsigned value;
+  int unsigned instr = 32'h3_1000;
+  int frame_id;
+  int ids[$];
+  int good_before;
+  int unsigned status;
+
+  if (mode != 2) begin
+    fail("the AM_INTERVAL test runs in 40GBASE-R only");
+    $fatal(1, "tb: wrong mode");
+  end
+
+  // bring-up with the datapath left disabled
+  reset_block(5, 0);
+  config_feed();
+  load_template(0, 64);
+  config_40g();
+  reg_write(addr(R_CTRL), (mode << 1));
+  wait_lock();
+
+  for (int step = 0; step < 3; step++) begin
+    // raised back to 1000 where the last step left a shorter interval
+    if (am_interval < 901) begin
+      while (tx40_rounds < am_interval / 2) @(posedge clk);
+      am_interval_write(1000, $sformatf("step %0d, raised to 1000", step), checked);
+    end
+
+    // lowered below the rounds already sent
+    sent = $urandom_range(900, 500);
+    while (tx40_rounds >= sent) @(posedge clk);
+    while (tx40_rounds < sent) @(posedge clk);
+    value = $urandom_range(400, 100);
+    am_interval_write(value, $sformatf("step %0d, lowered below the rounds sent", step), checked);
+
+    // raised
+    while (tx40_rounds < am_interval / 2) @(posedge clk);
+    value = $urandom_range(1000, 901);
+    am_interval_write(value, $sformatf("step %0d, raised", step), checked);
+
+    // lowered, still above the rounds sent
+    sent = $urandom_range(450, 100);
+    while (tx40_rounds >= sent) @(posedge clk);
+    while (tx40_rounds < sent) @(posedge clk);
+    value = $urandom_range(am_interval - 20, tx40_rounds + 20);
+    am_interval_write(value, $sformatf("step %0d, lowered above the rounds sent", step), checked);
+  end
+
+  // the last value written to 1000 again, with the far end following at its next marker
+  while (tx40_rounds < 10) @(posedge clk);
+  am_interval_write(1000, "back to 1000", checked);
+  if (checked < 10) fail($sformatf("%0d AM_INTERVAL writes checked, 10 or more expected", checked));
+
+  // The far end has changed its interval with every write, so the RX lanes lose marker lock and
+  // find it again at 1000. Where their slots fall right after a write is open, so nothing is read
+  // until they must be aligned again, and the counters of the change are cleared.
+  repeat (12 * 1001 * 3) @(posedge clk);
+  wait_lock();
+  reg_write(addr(R_CMD), 1);
+  reg_read(addr(R_STATUS), status);
+  if (status[8] == 0)
+    fail($sformatf("lanes not aligned after the interval changes, STATUS %h", status));
+
+  // traffic through the realigned lanes
+  enable();
+  host_sync();
+  good_before = orders_good;
+  for (int i = 0; i < 8; i++) begin
+    arm(instr);
+    ids.push_back(trigger_frame(instr, 16 + 8 * i, 40, frame_id));
+    instr++;
+  end
+  settle(1000);
+  foreach (ids[i])
+    expect_outcome(ids[i], GOOD, $sformatf("order %0d after the interval changes", i));
+  read_counters();
+  if (counter_value[1] != 8 || counter_value[2] != 0)
+    fail($sformatf(
+         "RX_PASS %0d and RX_FAIL %0d after the interval changes, 8 frames sent",
+         counter_value[1],
+         counter_value[2]
+         ));
+  $display("tb: AM_INTERVAL %s: %0d writes checked, %0d TX marker rounds, %0d good orders",
+           mode_name(), checked, tx40_markers, orders_good - good_before);
+  finish_test("orders_good verdicts trigger_cycles tx_markers");
+endtask
+
+//----------------------------------------------------------------------------------------------
+// group enabled and disabled while feed frames arrive
+//----------------------------------------------------------------------------------------------
+
+`ifndef AF_TB_NO_MODEL
+import "DPI-C" function void afm_group_either(input int unsigned on);
+`endif
+
+typedef struct {
+  int trigger;
+  int channel;
+  int unsigned seq_number;
+  int messages;
+} race_frame_t;
+
+// Every frame carries one trigger of its own instrument among matched messages, so its order
+// shows whether it was taken as a feed frame. Those that were must account for every lookup and
+// message match, and their sequence numbers for every gap.
+task automatic test_group_race();
+  int bursts;
+  int frames_per_burst = 50;
+  int unsigned next_instr = 32'h6_0000;
+  int serial = 0;
+  bit seq_valid[int];
+  int unsigned seq_next[int];
+  int taken_total = 0;
+  int frames_total = 0;
+  int frame_id;
+  int ids[$];
+
+  if (!$value$plusargs("FRAMES=%d", bursts)) bursts = 400;
+  bursts = (bursts + frames_per_burst - 1) / frames_per_burst;
+  bring_up(60);
+`ifndef AF_TB_NO_MODEL
+  afm_group_either(1);
+`endif
+
+  for (int burst = 0; burst < bursts; burst++) begin
+    race_frame_t sent[$];
+    int unsigned first_instr = next_instr;
+    int taken = 0;
+    int messages_taken = 0;
+    int gaps = 0;
+    int threshold = (mode == 2) ? 700 : 200;
+
+    for (int i = 0; i < frames_per_burst; i++) begin
+      arm(next_instr + i);
+    end
+    counter_delta_start();
+
+    for (int i = 0; i < frames_per_burst; i++) begin
+      feed_frame frame;
+      race_frame_t record;
+      int count = $urandom_range(8, 2);
+      int position = $urandom_range(count - 1, 0);
+
+      while (u_lane0.char_value.size() > threshold) @(posedge clk);
+      record.channel = 20 + $urandom_range(3, 0);
+      frame = new_feed(record.channel);
+      for (int m = 0; m < count; m++) begin
+        if (m == position) frame.add_trigger(next_instr, 0, 50, $urandom_range(30, 20));
+        else frame.add_filler($urandom_range(30, 20), MSG_TYPE_TRADE);
+      end
+      void'(send_feed(frame));
+      record.trigger = next_trigger - 1;
+      record.seq_number = frame.seq_number;
+      record.messages = count;
+      count_feed(frame);
+      sent.push_back(record);
+      next_instr++;
+
+      repeat ($urandom_range(40, 0)) @(posedge clk);
+      reg_write(addr(R_GROUP_PORT, 0), ((serial % 2) ? 32'h8000_0000 : 0) | FEED_PORT);
+      serial++;
+    end
+    settle(600);
+
+    // what the frames taken as feed frames account for
+    foreach (sent[i]) begin
+      int c = sent[i].channel;
+      if (outcome(sent[i].trigger) == 2)
+        fail($sformatf("burst %0d: order of trigger %0d killed", burst, sent[i].trigger));
+      if (outcome(sent[i].trigger) == 0) continue;
+      taken++;
+      messages_taken += sent[i].messages;
+      if (seq_valid.exists(c) && sent[i].seq_number > seq_next[c]) gaps++;
+      if (!seq_valid.exists(c) || sent[i].seq_number + sent[i].messages > seq_next[c])
+        seq_next[c] = sent[i].seq_number + sent[i].messages;
+      seq_valid[c] = 1;
+    end
+    read_counters();
+    $display(
+        "tb: group race %s, burst %0d: %0d of %0d frames taken with %0d messages, FEED_FRAMES %0d, MSG_MATCH %0d, LOOKUPS %0d, FIRE %0d, SEQ_GAP %0d (%0d expected)",
+        mode_name(), burst, taken, frames_per_burst, messages_taken, counter_delta(42),
+        counter_delta(30), counter_delta(43), counter_delta(32), counter_delta(28), gaps);
+    compared_one(CMP_FIRE_OUTCOMES);
+    if (counter_delta(1) != frames_per_burst || counter_delta(2) != 0)
+      fail($sformatf(
+           "burst %0d: RX_PASS %0d and RX_FAIL %0d for %0d frames",
+           burst,
+           counter_delta(
+               1
+           ),
+           counter_delta(
+               2
+           ),
+           frames_per_burst
+           ));
+    if (counter_delta(42) != taken || counter_delta(32) != taken)
+      fail($sformatf(
+           "burst %0d: FEED_FRAMES %0d and FIRE %0d, but %0d frames gave an order",
+           burst,
+           counter_delta(
+               42
+           ),
+           counter_delta(
+               32
+           ),
+           taken
+           ));
+    if (counter_delta(30) != messages_taken || counter_delta(43) != messages_taken)
+      fail($sformatf(
+           "burst %0d: MSG_MATCH %0d and LOOKUPS %0d, but the frames that gave an order hold %0d messages",
+           burst,
+           counter_delta(
+               30
+           ),
+           counter_delta(
+               43
+           ),
+           messages_taken
+           ));
+    if (counter_delta(28) != gaps || counter_delta(29) != 0)
+      fail($sformatf(
+           "burst %0d: SEQ_GAP %0d and SEQ_DUP %0d, expected %0d and 0",
+           burst,
+           counter_delta(
+               28
+           ),
+           counter_delta(
+               29
+           ),
+           gaps
+           ));
+    taken_total += taken;
+    frames_total += frames_per_burst;
+  end
+  if (taken_total == 0 || taken_total == frames_total)
+    fail($sformatf(
+         "%0d of %0d frames taken as feed frames, so the race never showed",
+         taken_total,
+         frames_total
+         ));
+
+  // the group steady again, on a channel of its own
+  reg_write(addr(R_GROUP_PORT, 0), 32'h8000_0000 | FEED_PORT);
+  settle(200);
+`ifndef AF_TB_NO_MODEL
+  afm_group_either(0);
+`endif
+  for (int i = 0; i < 8; i++) begin
+    arm(next_instr);
+    ids.push_back(trigger_frame(next_instr, 8 * i, 24, frame_id, 30));
+    next_instr++;
+  end
+  settle(600);
+  foreach (ids[i]) expect_outcome(ids[i], GOOD, $sformatf("order %0d with the group steady", i));
+  $display("tb: group race %s: %0d of %0d frames taken as feed frames", mode_name(), taken_total,
+           frames_total);
+  finish_test("orders_good verdicts trigger_cycles orders_traced fire_outcomes");
+endtask
+
+//----------------------------------------------------------------------------------------------
+// UDP lengths 0 to 7 among feed frames
+//----------------------------------------------------------------------------------------------
+
+task automatic test_udp_short();
+  int unsigned instr = 32'h7_0000;
+  int cases[$];
+  int ids[$];
+  int bad_sent = 0;
+  int bad_to_group = 0;
+  int good_sent = 0;
+  int threshold = (mode == 2) ? 700 : 200;
+
+  bring_up(60);
+  for (int i = 0; i < 48; i++) arm(instr + i);
+  counter_delta_start();
+
+  for (int round = 0; round < 3; round++) begin
+    cases.delete();
+    for (int c = 0; c < 16; c++) cases.push_back(c);
+    cases.shuffle();
+    foreach (cases[k]) begin
+      feed_frame frame;
+      int udp_length = cases[k] % 8;
+      bit to_group = cases[k] < 8;
+
+      // 64 bytes with a good header checksum and FCS, to the group's port or another one
+      while (u_lane0.char_value.size() > threshold) @(posedge clk);
+      frame = new_feed(3);
+      if (!to_group) frame.group_port = FEED_PORT + 100;
+      if ($urandom_range(1, 0)) frame.add_filler($urandom_range(10, 8));
+      frame.udp_length_delta = udp_length - (8 + frame.payload_length());
+      void'(send_feed(frame, 1, 12, 1));
+      if (frame.bytes.size() != 64 || {frame.bytes[38], frame.bytes[39]} != udp_length)
+        fail($sformatf(
+             "UDP length %0d frame of %0d bytes carries UDP length %0d",
+             udp_length,
+             frame.bytes.size(),
+             {
+               frame.bytes[38], frame.bytes[39]
+             }
+             ));
+      bad_sent++;
+      if (to_group) bad_to_group++;
+
+      // a feed frame right behind it
+      frame = new_feed(2);
+      frame.add_filler($urandom_range(30, 8));
+      frame.add_trigger(instr, 0, 50);
+      void'(send_feed(frame));
+      count_feed(frame);
+      ids.push_back(next_trigger - 1);
+      good_sent++;
+      instr++;
+    end
+  end
+  settle(800);
+
+  foreach (ids[i]) expect_outcome(ids[i], GOOD, $sformatf("feed frame %0d", i));
+  read_counters();
+  $display(
+      "tb: UDP length %s: %0d short and %0d feed frames, UDP_LENGTH %0d, RX_FAIL %0d, RX_PASS %0d, FEED_FRAMES %0d, LOOKUPS %0d",
+      mode_name(), bad_sent, good_sent, counter_delta(12), counter_delta(2), counter_delta(1),
+      counter_delta(42), counter_delta(43));
+  if (counter_delta(12) != bad_sent || counter_delta(2) != bad_sent)
+    fail($sformatf(
+         "UDP_LENGTH %0d and RX_FAIL %0d for %0d short UDP lengths",
+         counter_delta(
+             12
+         ),
+         counter_delta(
+             2
+         ),
+         bad_sent
+         ));
+  // FEED_FRAMES counts a match of an enabled group, which a short UDP length to the group's port
+  // may be taken as or not.
+  if (counter_delta(
+          1
+      ) != good_sent || counter_delta(
+          42
+      ) < good_sent || counter_delta(
+          42
+      ) > good_sent + bad_to_group)
+    fail($sformatf(
+         "RX_PASS %0d and FEED_FRAMES %0d for %0d feed frames",
+         counter_delta(
+             1
+         ),
+         counter_delta(
+             42
+         ),
+         good_sent
+         ));
+  if (counter_delta(30) != good_sent || counter_delta(43) != good_sent)
+    fail($sformatf(
+         "MSG_MATCH %0d and LOOKUPS %0d for %0d triggers",
+         counter_delta(
+             30
+         ),
+         counter_delta(
+             43
+         ),
+         good_sent
+         ));
+  if (counter_delta(24) != 0 || counter_delta(25) != 0 || counter_delta(26) != 0)
+    fail("feed header, short or truncated message counted for a frame that is no feed frame");
+  finish_test("orders_good verdicts trigger_cycles orders_traced");
 endtask

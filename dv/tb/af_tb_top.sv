@@ -254,6 +254,7 @@ module af_tb_top;
   int unsigned tx40_bip_errors;
   longint tx40_marker_cycles[$];
   bit tx40_bip_errors_expected;
+  int tx40_grace;
 
   // the 40GBASE-R self-test runs the model on the RX lanes only
   bit model_rx_only;
@@ -326,8 +327,11 @@ module af_tb_top;
       return;
     end
 
-    if (tx40_rounds == am_interval) begin
+    // An AM_INTERVAL write can leave the rounds sent at or above the new interval. The marker
+    // round may then wait for tx40_grace more rounds.
+    if (tx40_rounds >= am_interval && (markers != 0 || tx40_grace == 0)) begin
       compared_one(CMP_TX_MARKERS);
+      tx40_grace = 0;
       for (int l = 0; l < 4; l++) begin
         if (!marker_matches(blocks[l], l)) begin
           fail($sformatf(
@@ -355,6 +359,7 @@ module af_tb_top;
     end
     if (markers != 0)
       fail($sformatf("TX marker in data round %0d of %0d", tx40_rounds + 1, am_interval));
+    if (tx40_grace > 0) tx40_grace--;
     for (int l = 0; l < 4; l++) tx40_bip[l] ^= bip3_of(blocks[l]);
     tx40_rounds++;
     for (int l = 0; l < 4; l++) tx_decode(blocks[l]);

@@ -252,3 +252,17 @@ latency-sweep-40g: $(TB_DEPS)
 $(eval $(call tb_test,skew-edge-40g,skew-edge,2,151,$(call sim_plusarg,AM_INTERVAL=72) $(call sim_plusarg,MAX_SKEW=1),25))
 
 $(eval $(call tb_test,skew-below-40g,skew-edge,2,152,$(call sim_plusarg,AM_INTERVAL=68) $(call sim_plusarg,MAX_SKEW=1),6))
+
+# AM_INTERVAL lowered below and above the rounds sent and raised while disabled, the far end
+# following each write
+$(eval $(call tb_test,am-interval-40g,am-interval,2,161,$(call sim_plusarg,AM_INTERVAL=1000) $(call sim_plusarg,WATCHDOG=400000),8))
+
+# GROUP_PORT[0] ENABLE toggled once per feed frame while frames arrive back to back
+$(eval $(call tb_test,group-race-10g,group-race,0,162,$(call sim_plusarg,WATCHDOG=1500000),8))
+
+$(eval $(call tb_test,group-race-40g,group-race,2,163,$(call sim_plusarg,WATCHDOG=1500000),8))
+
+# 64-byte datagrams with UDP lengths 0 to 7, each followed by a feed frame
+$(eval $(call tb_test,udp-short-10g,udp-short,0,164,$(call sim_plusarg,WATCHDOG=600000),48))
+
+$(eval $(call tb_test,udp-short-40g,udp-short,2,165,$(call sim_plusarg,WATCHDOG=600000),48))
