@@ -9,10 +9,17 @@ TXFR_SOURCES := rtl/af_pkg.sv rtl/macros/fakeram_256x128.sv rtl/macros/fakeregfi
   $(TXFR_DIR)/tb_tx_framer.sv
 TXFR_SEED ?= 1
 
-.PHONY: test-txframer-late
+.PHONY: test-txframer-late test-txframer-host
 
 $(TXFR_BUILD)/tb.f: $(TXFR_SOURCES)
 	$(call unit_filelist,$(TXFR_SOURCES))
 
+# $(call txfr_run,TEST,TAIL)
+txfr_run = $(call unit_run,$(TXFR_BUILD),tb_tx_framer,$(1),$(TXFR_SEED),af_tx_framer,$(call sim_plusarg,test=$(1)),$(2))
+
 test-txframer-late: $(TXFR_BUILD)/tb.f
-	$(call unit_run,$(TXFR_BUILD),tb_tx_framer,late,$(TXFR_SEED),af_tx_framer,,6)
+	$(call txfr_run,late,6)
+
+# host frames dropped while the buffer is full, in 10GBASE-R
+test-txframer-host: $(TXFR_BUILD)/tb.f
+	$(call txfr_run,host,16)
