@@ -2,9 +2,10 @@
 //
 // Host beats pass an input register and are written one 16-byte line each into a 256-line ring,
 // and a frame becomes visible to the framer only after its tlast, through a FIFO of frame lengths.
-// A frame that is aborted, over the cap, disabled or cut by a reset is dropped by rewinding the
-// write pointer to its first line. Every frame holds at least four lines, the 60 bytes it is padded
-// to, so at most 64 frames wait.
+// Each beat is judged as the port takes it, so a frame that is aborted, over the cap, disabled or
+// cut by a reset never waits for room and is dropped by rewinding the write pointer to its first
+// line. Every frame holds at least four lines, the 60 bytes it is padded to, so at most 64 frames
+// wait.
 module af_host_tx
   import af_pkg::*;
 #(
@@ -43,18 +44,28 @@ module af_host_tx
   localparam int unsigned MAX_FRAMES = BUF_LINES / MIN_FRAME_LINES;
   localparam int unsigned LINE_SHIFT = $clog2(LINE_BYTES);
 
-  // input beat register
+  // input beat register, with the marks of its frame so far
   typedef struct packed {
-    logic [LINE_BYTES-1:0] keep;
-    logic                  last;
-    logic                  tuser;
-    logic                  off;
+    logic [LEN_W-1:0] bytes;
+    logic first;
+    logic last;
+    logic off;
+    logic aborted;
+    logic over;
   } beat_t;
 
   logic port_accept;
   logic port_open_q;
   logic port_off_q;
+  logic port_abort_q;
+  logic port_over_q;
+  logic [LEN_W-1:0] port_bytes_q;
   logic port_off;
+  logic [KEEP_COUNT_W-1:0] keep_bytes;
+  logic keep_bad;
+  logic port_abort;
+  logic [LEN_W:0] port_bytes;
+  logic port_over;
   logic beat_valid_q;
   beat_t beat_q;
   logic [LINE_W-1:0] beat_data_q;
@@ -66,22 +77,45 @@ module af_host_tx
   assign port_accept = s_tvalid && s_tready;
   assign port_off = !cfg.host_tx_en || !sync || (port_open_q && port_off_q);
 
+  // beat checks at the port
+  always_comb begin
+    keep_bytes = '0;
+    for (int unsigned lane = 0; lane < LINE_BYTES; lane++) begin
+      keep_bytes = keep_bytes + KEEP_COUNT_W'(s_tkeep[lane]);
+    end
+  end
+
+  assign keep_bad = s_tlast ? ((s_tkeep == '0) || ((s_tkeep & (s_tkeep + 1'b1)) != '0))
+                            : (s_tkeep != '1);
+  assign port_abort = s_tuser[0] || keep_bad || (port_open_q && port_abort_q);
+  assign port_bytes = {1'b0, port_open_q ? port_bytes_q : LEN_W'(0)} + (LEN_W + 1)'(keep_bytes);
+  assign port_over = (port_bytes > {1'b0, cfg.host_tx_cap}) || (port_open_q && port_over_q);
+
+  // The byte count wraps only past 4,095 bytes, long after the frame is marked over the cap.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       port_open_q  <= 1'b0;
       port_off_q   <= 1'b0;
+      port_abort_q <= 1'b0;
+      port_over_q  <= 1'b0;
+      port_bytes_q <= '0;
       sync         <= 1'b0;
       beat_valid_q <= 1'b0;
       beat_q       <= '0;
     end else begin
       port_off_q <= port_off;
       if (port_accept) begin
-        port_open_q  <= !s_tlast;
+        port_open_q <= !s_tlast;
+        port_abort_q <= port_abort;
+        port_over_q <= port_over;
+        port_bytes_q <= port_bytes[LEN_W-1:0];
         beat_valid_q <= 1'b1;
-        beat_q.keep  <= s_tkeep;
-        beat_q.last  <= s_tlast;
-        beat_q.tuser <= s_tuser[0];
-        beat_q.off   <= port_off;
+        beat_q.bytes <= port_bytes[LEN_W-1:0];
+        beat_q.first <= !port_open_q;
+        beat_q.last <= s_tlast;
+        beat_q.off <= port_off;
+        beat_q.aborted <= port_abort;
+        beat_q.over <= port_over;
         if (s_tlast) begin
           sync <= 1'b1;
         end
@@ -97,48 +131,15 @@ module af_host_tx
     end
   end
 
-  // beat checks
-  logic first_beat;
-  logic [KEEP_COUNT_W-1:0] beat_bytes;
-  logic keep_bad;
-  logic beat_abort;
-  logic [LEN_W:0] bytes_next;
-  logic beat_over;
-
-  logic in_frame;
-  logic discard_q;
-  logic abort_q;
-  logic over_q;
-  logic [LEN_W-1:0] frame_bytes;
-
-  always_comb begin
-    beat_bytes = '0;
-    for (int unsigned lane = 0; lane < LINE_BYTES; lane++) begin
-      beat_bytes = beat_bytes + KEEP_COUNT_W'(beat_q.keep[lane]);
-    end
-  end
-
-  assign first_beat = !in_frame;
-  assign keep_bad = beat_q.last
-                  ? ((beat_q.keep == '0) || ((beat_q.keep & (beat_q.keep + 1'b1)) != '0))
-                  : (beat_q.keep != '1);
-  assign beat_abort = beat_q.tuser || keep_bad;
-  assign bytes_next = {1'b0, first_beat ? LEN_W'(0) : frame_bytes} + (LEN_W + 1)'(beat_bytes);
-  assign beat_over = (bytes_next > {1'b0, cfg.host_tx_cap});
-
-  // Beats of a frame that will be dropped are taken without room, and the mark of any beat drops
-  // the whole frame.
-  logic discard_now;
-  logic abort_now;
-  logic over_now;
+  // Beats of a frame that will be dropped leave the register without room. HOST_TX_EN falling
+  // while the register holds a beat of an open frame marks that beat too, since the port already
+  // carries the mark for the rest of the frame.
+  logic discard;
+  logic drop;
   logic store;
-  logic drop_state;
 
-  assign discard_now = (!first_beat && discard_q) || beat_q.off;
-  assign abort_now = (!first_beat && abort_q) || beat_abort;
-  assign over_now = (!first_beat && over_q) || beat_over;
-  assign store = accept && !discard_now && !abort_now && !over_now;
-  assign drop_state = beat_q.off || (!first_beat && (discard_q || abort_q || over_q));
+  assign discard = beat_q.off || (port_open_q && port_off_q);
+  assign drop = discard || beat_q.aborted || beat_q.over;
 
   // ring pointers, with a wrap bit
   logic [PTR_W-1:0] wr_base;
@@ -153,43 +154,30 @@ module af_host_tx
 
   assign used_lines = wr_ptr - rd_ptr;
   assign free_lines = PTR_W'(BUF_LINES) - used_lines;
-  assign room = first_beat ? (free_lines >= PTR_W'(MIN_FRAME_LINES)) : (free_lines != '0);
+  assign room = beat_q.first ? (free_lines >= PTR_W'(MIN_FRAME_LINES)) : (free_lines != '0);
 
   // The beat register takes a new beat when it is empty or its beat leaves, so tready depends only
-  // on registered state and is low only while a beat waits for room.
-  assign accept = beat_valid_q && (drop_state || room);
-  assign s_tready = rst_n && (!beat_valid_q || drop_state || room);
+  // on registered state and is low only while a beat that will be stored waits for room.
+  assign accept = beat_valid_q && (drop || room);
+  assign s_tready = rst_n && (!beat_valid_q || drop || room);
 
-  assign commit = accept && beat_q.last && !discard_now && !abort_now && !over_now;
-  assign frame_lines = PTR_W'((bytes_next + LEN_W'(LINE_BYTES - 1)) >> LINE_SHIFT);
+  assign store = accept && !drop;
+  assign commit = store && beat_q.last;
+  assign frame_lines = PTR_W'((beat_q.bytes + LEN_W'(LINE_BYTES - 1)) >> LINE_SHIFT);
   assign frame_span = (frame_lines < PTR_W'(MIN_FRAME_LINES)) ? PTR_W'(MIN_FRAME_LINES) : frame_lines;
 
+  // A dropped beat rewinds the write pointer, which frees the lines its frame took at once.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_frame <= 1'b0;
-      discard_q <= 1'b0;
-      abort_q <= 1'b0;
-      over_q <= 1'b0;
-      frame_bytes <= '0;
       wr_base <= '0;
-      wr_ptr <= '0;
-    end else if (accept) begin
-      in_frame <= !beat_q.last;
-      discard_q <= discard_now;
-      abort_q <= abort_now;
-      over_q <= over_now;
-      if (!over_now) begin
-        frame_bytes <= bytes_next[LEN_W-1:0];
-      end
-
-      if (commit) begin
-        wr_base <= wr_base + frame_span;
-        wr_ptr  <= wr_base + frame_span;
-      end else if (beat_q.last) begin
-        wr_ptr <= wr_base;
-      end else if (store) begin
-        wr_ptr <= wr_ptr + 1'b1;
-      end
+      wr_ptr  <= '0;
+    end else if (commit) begin
+      wr_base <= wr_base + frame_span;
+      wr_ptr  <= wr_base + frame_span;
+    end else if (accept && drop) begin
+      wr_ptr <= wr_base;
+    end else if (store) begin
+      wr_ptr <= wr_ptr + 1'b1;
     end
   end
 
@@ -229,7 +217,7 @@ module af_host_tx
       .clk  (clk),
       .rst_n(rst_n),
       .push (commit),
-      .wdata(bytes_next[LEN_W-1:0]),
+      .wdata(beat_q.bytes),
       .pop  (frame_pop),
       .rdata(frame_len),
       .full (info_full),
@@ -246,8 +234,8 @@ module af_host_tx
     end else begin
       events <= '0;
       events[CNT_HOST_TX] <= frame_pop;
-      events[CNT_HOST_ABORT] <= accept && beat_q.last && !discard_now && abort_now;
-      events[CNT_HOST_OVER_CAP] <= accept && beat_q.last && !discard_now && !abort_now && over_now;
+      events[CNT_HOST_ABORT] <= accept && beat_q.last && !discard && beat_q.aborted;
+      events[CNT_HOST_OVER_CAP] <= accept && beat_q.last && !discard && !beat_q.aborted && beat_q.over;
     end
   end
 
@@ -274,6 +262,38 @@ module af_host_tx
       end else if (chk_open_q && !cfg.host_tx_en) begin
         chk_low_q <= 1'b1;
       end
+    end
+  end
+
+  // drop marks of the frame at the port, from a model kept apart from the port logic
+  logic chk_synced_q;
+  logic chk_drop_q;
+  logic [LEN_W:0] chk_bytes_q;
+  logic [KEEP_COUNT_W-1:0] chk_keep_count;
+  logic [LEN_W+1:0] chk_bytes;
+  logic [LINE_BYTES:0] chk_keep_run;
+  logic chk_keep_ok;
+  logic chk_drop;
+
+  assign chk_keep_count = KEEP_COUNT_W'($unsigned($countones(s_tkeep)));
+  assign chk_bytes = (LEN_W + 2)'(chk_open_q ? chk_bytes_q : '0) + (LEN_W + 2)'(chk_keep_count);
+  assign chk_keep_run = ((LINE_BYTES + 1)'(1'b1) << chk_keep_count) - 1'b1;
+  assign chk_keep_ok = s_tlast ? ((s_tkeep != '0) && ({1'b0, s_tkeep} == chk_keep_run))
+                               : (s_tkeep == '1);
+  assign chk_drop = (chk_open_q && chk_drop_q) || !chk_synced_q || !cfg.host_tx_en || s_tuser[0]
+                  || !chk_keep_ok || (chk_bytes > (LEN_W + 2)'(cfg.host_tx_cap));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_synced_q <= 1'b0;
+      chk_drop_q   <= 1'b0;
+      chk_bytes_q  <= '0;
+    end else if (port_accept) begin
+      chk_synced_q <= chk_synced_q || s_tlast;
+      chk_drop_q   <= chk_drop;
+      chk_bytes_q  <= chk_bytes[LEN_W+1] ? '1 : chk_bytes[LEN_W:0];
+    end else if (chk_open_q && !cfg.host_tx_en) begin
+      chk_drop_q <= 1'b1;
     end
   end
 
@@ -314,5 +334,13 @@ module af_host_tx
   a_tready_hold :
   assert property (@(posedge clk) disable iff (!rst_n) s_tvalid && !s_tready |=> s_tvalid)
   else $error("af_host_tx: host dropped tvalid before tready");
+
+  a_drop_agrees :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> (store == !chk_drop_q))
+  else $error("af_host_tx: beat stored or dropped against the marks of its frame");
+
+  a_drop_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid_q && chk_drop_q |-> accept)
+  else $error("af_host_tx: beat of a dropped frame held for room");
 
 endmodule
