@@ -198,13 +198,20 @@ Host TX slave (AXI4-Stream, 128 bits)
 Host frames pass through a 4,096-byte store-and-forward buffer and are sent only whole. A frame is
 sent with zero padding up to 60 bytes and a computed FCS. A frame longer than ``HOST_TX_CAP`` is
 dropped whole and counted in ``HOST_OVER_CAP``. A beat whose ``tkeep`` breaks the rule above makes
-the frame count as aborted. ``tready`` is low only while the buffer lacks room for a beat. The first
-beat of a frame needs room for 60 bytes, the length every frame is padded to. A frame dropped
-because of ``HOST_TX_EN`` or the reset rule is not counted in ``HOST_ABORT`` or ``HOST_OVER_CAP``,
-and abort wins over the cap when both apply.
+the frame count as aborted. A frame dropped because of ``HOST_TX_EN`` or the reset rule is not
+counted in ``HOST_ABORT`` or ``HOST_OVER_CAP``, and abort wins over the cap when both apply.
 
-While ``CTRL.HOST_TX_EN`` is low, beats are accepted and dropped. When the bit is set in the middle
-of a frame, that frame is dropped up to its ``tlast``. After a reset every beat up to and including
+Beats are taken in order, and ``tready`` is low only while a beat that will be stored waits for
+room. The first beat of a frame needs room for 60 bytes, the length every frame is padded to. A
+beat that makes its frame one to drop (by abort, ``tkeep``, the cap, ``HOST_TX_EN`` or the reset
+rule), and every later beat of that frame, is taken without room, and the lines that the frame
+already holds are freed at that beat. Beats before it may still wait, because the fault is not
+known until its beat arrives.
+
+While ``CTRL.HOST_TX_EN`` is low, beats are accepted and dropped. A beat that waits for room when
+the bit falls is dropped with the rest of its frame from the cycle after the fall, unless it is its
+frame's last beat, which the port took while the bit was high. When the bit is set in the middle of
+a frame, that frame is dropped up to its ``tlast``. After a reset every beat up to and including
 the first ``tlast`` is dropped, whatever the enable, because the block cannot know whether a frame
 was under way when the reset came. Software therefore starts with one dummy frame, for example a
 single beat with ``tlast`` and ``tuser[0]`` high. ``STATUS.HOST_TX_SYNC`` shows that the first
