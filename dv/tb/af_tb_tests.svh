@@ -2093,6 +2093,427 @@ task automatic test_host_cap();
 endtask
 
 //----------------------------------------------------------------------------------------------
+// dropped host frames against a full buffer
+//----------------------------------------------------------------------------------------------
+
+localparam int CNT_HOST_TX = 37;
+localparam int CNT_HOST_OVER_CAP = 38;
+localparam int CNT_HOST_ABORT = 39;
+
+// tready may be low only while the buffer lacks room for a beat, and a frame that is dropped needs
+// no room. Every beat that is dropped, or that finds room, must therefore be taken within
+// DROP_BEAT_BOUND cycles of being presented. The bound leaves time for the input register and the
+// room count to settle, and is far below the time the transmit side takes to free a line.
+localparam int DROP_BEAT_BOUND = 4;
+
+// A beat still waiting after this many cycles has already failed. We then let the transmit side
+// go, so that the run reaches its other cases and the end-of-test checks.
+localparam int DROP_BEAT_LIMIT = 1000;
+
+int drop_waits[$];
+longint unsigned drop_accepts[$];
+int drop_wait_now;
+bit drop_sending;
+bit drop_releasing;
+bit drop_host_tx_en;
+int drop_sent;
+int drop_seen_before;
+int unsigned drop_checks[string];
+
+task automatic drop_release();
+  tx_run = 1;
+  if (!dut_enabled) begin
+    reg_write(addr(R_CTRL), (mode << 1) | CTRL_ENABLE | (drop_host_tx_en ? CTRL_HOST_TX_EN : 0));
+  end
+  drop_releasing = 0;
+endtask
+
+// One host frame with tuser[0] on beat ABORT_BEAT and a broken tkeep on beat HOLE_BEAT (-1 for
+// none). The cycles each beat waited for tready, and the cycle it was taken, are kept.
+task automatic drop_send(input byte unsigned frame[$], input int abort_beat = -1,
+                         input int hole_beat = -1);
+  int beats = (frame.size() + 15) / 16;
+  int unsigned beats_before;
+
+  drop_waits.delete();
+  drop_accepts.delete();
+  drop_sending = 1;
+  #0.1;
+  for (int beat = 0; beat < beats; beat++) begin
+    for (int i = 0; i < 16; i++) begin
+      s_axis_tx_tdata[8*i+:8] = (16 * beat + i < frame.size()) ? frame[16*beat+i] : 8'h00;
+      s_axis_tx_tkeep[i] = (16 * beat + i < frame.size());
+    end
+    if (beat == hole_beat) s_axis_tx_tkeep = (beat == beats - 1) ? 16'h00F5 : 16'hFF7F;
+    s_axis_tx_tlast = (beat == beats - 1);
+    s_axis_tx_tuser = (beat == abort_beat);
+    s_axis_tx_tvalid = 1'b1;
+    beats_before = host_beats;
+    drop_wait_now = -1;
+    do begin
+      after_edge();
+      drop_wait_now++;
+      if (drop_wait_now == DROP_BEAT_LIMIT) begin
+        drop_releasing = 1;
+        fork
+          drop_release();
+        join_none
+      end
+    end while (host_beats == beats_before);
+    drop_waits.push_back(drop_wait_now);
+    drop_accepts.push_back(cycle);
+  end
+  s_axis_tx_tvalid = 1'b0;
+  s_axis_tx_tuser = 1'b0;
+  drop_sending = 0;
+  wait (!drop_releasing);
+endtask
+
+// Every beat of the last frame from FIRST to LAST must have been taken within the bound
+function automatic void drop_expect_prompt(input string kind, input string label,
+                                           input int first = 0, input int last = -1);
+  int late = 0;
+  int worst_beat = first;
+  if (last < 0 || last >= drop_waits.size()) last = drop_waits.size() - 1;
+  for (int beat = first; beat <= last; beat++) begin
+    drop_checks[kind]++;
+    if (drop_waits[beat] > DROP_BEAT_BOUND) late++;
+    if (drop_waits[beat] > drop_waits[worst_beat]) worst_beat = beat;
+  end
+  if (late != 0) begin
+    fail($sformatf(
+         "%s: %0d of beats %0d to %0d waited over %0d cycles for tready, beat %0d waited %0d",
+         label,
+         late,
+         first,
+         last,
+         DROP_BEAT_BOUND,
+         worst_beat,
+         drop_waits[worst_beat]
+         ));
+  end
+endfunction
+
+task automatic drop_await_sent(input int frames);
+  for (int i = 0; i < 20000 && host_frames_seen - drop_seen_before < frames; i++) @(posedge clk);
+  if (host_frames_seen - drop_seen_before < frames) begin
+    fail($sformatf(
+         "%0d host frames on the wire after 20000 cycles, expected %0d",
+         host_frames_seen - drop_seen_before,
+         frames
+         ));
+  end
+endtask
+
+// Lets every good frame so far leave, then holds tx_ready low so that nothing more is read from
+// the buffer
+task automatic drop_hold_tx();
+  tx_run = 1;
+  drop_await_sent(drop_sent);
+  repeat (20) @(posedge clk);
+  tx_run = 0;
+endtask
+
+// Two 2,048-byte frames fill the 4,096-byte buffer. CTRL.ENABLE is held low, because with tx_ready
+// alone held low the transmit side still reads some lines of the first frame ahead.
+task automatic drop_fill_buffer();
+  byte unsigned host[$];
+  drop_await_sent(drop_sent);
+  reg_write(addr(R_CTRL), (mode << 1) | (drop_host_tx_en ? CTRL_HOST_TX_EN : 0));
+  repeat (2) begin
+    make_host_frame(host, 2048);
+    drop_send(host);
+    drop_expect_prompt("good_beats", "2,048-byte frame into a buffer with room");
+    drop_sent++;
+  end
+endtask
+
+// Once the first frame of a full buffer has left, a 60-byte frame has room and must be taken at once
+task automatic drop_next_frame(input string label);
+  byte unsigned host[$];
+  tx_run = 1;
+  if (!dut_enabled) begin
+    reg_write(addr(R_CTRL), (mode << 1) | CTRL_ENABLE | (drop_host_tx_en ? CTRL_HOST_TX_EN : 0));
+  end
+  drop_await_sent(drop_sent - 1);
+  make_host_frame(host, 60);
+  drop_send(host);
+  drop_expect_prompt("next_frames", {"60-byte frame ", label});
+  drop_sent++;
+endtask
+
+// A frame that waits for room in its middle. REACTION 0 sets CTRL.ENABLE until the first frame
+// of the buffer has started and clears it again, so that exactly that frame leaves. REACTION 1
+// clears CTRL.HOST_TX_EN. Returns the beat that was waiting, or -1 if the frame never waited.
+task automatic drop_send_stalled(input byte unsigned frame[$], input int abort_beat,
+                                 input int hole_beat, input int reaction, output int waiting_beat,
+                                 output longint unsigned write_cycle);
+  waiting_beat  = -1;
+  write_cycle   = 0;
+  drop_sending  = 1;
+  drop_wait_now = 0;
+  fork
+    drop_send(frame, abort_beat, hole_beat);
+    begin
+      while (drop_sending && drop_wait_now < 20) @(posedge clk);
+      if (drop_sending) begin
+        waiting_beat = drop_waits.size();
+        if (reaction == 0) begin
+          reg_write(addr(R_CTRL), (mode << 1) | CTRL_ENABLE | CTRL_HOST_TX_EN);
+          while (!tx_in_frame) @(posedge clk);
+          reg_write(addr(R_CTRL), (mode << 1) | CTRL_HOST_TX_EN);
+        end else begin
+          reg_write(addr(R_CTRL), (mode << 1) | CTRL_ENABLE);
+          drop_host_tx_en = 0;
+          write_cycle = cycle;
+        end
+      end
+    end
+  join
+  if (waiting_beat < 0) fail("the frame never waited for room in its middle");
+endtask
+
+task automatic drop_start();
+  bring_up(64);
+  reg_write(addr(R_HOST_TX_CAP), 2048);
+  counter_delta_start();
+  drop_seen_before = host_frames_seen;
+  drop_sent = 0;
+  drop_host_tx_en = 1;
+endtask
+
+// Lets the transmit side go, checks the frames on the wire and the host counters, and fails the
+// run if one of the REQUIRED comparisons of this group was never made
+task automatic drop_finish(input int over_cap, input int aborted, input string required);
+  int unsigned sent_delta;
+  int unsigned over_cap_delta;
+  int unsigned abort_delta;
+  string line = "";
+  string name = "";
+
+  tx_run = 1;
+  if (!dut_enabled) reg_write(addr(R_CTRL), (mode << 1) | CTRL_ENABLE | CTRL_HOST_TX_EN);
+  drop_await_sent(drop_sent);
+  drain();
+
+  drop_checks["wire_frames"]++;
+  if (host_frames_seen - drop_seen_before != drop_sent) begin
+    fail($sformatf(
+         "%0d host frames on the wire, expected %0d", host_frames_seen - drop_seen_before, drop_sent
+         ));
+  end
+  read_counters();
+  sent_delta = counter_delta(CNT_HOST_TX);
+  over_cap_delta = counter_delta(CNT_HOST_OVER_CAP);
+  abort_delta = counter_delta(CNT_HOST_ABORT);
+  drop_checks["host_counters"]++;
+  if (sent_delta != drop_sent || over_cap_delta != over_cap || abort_delta != aborted) begin
+    fail($sformatf(
+         "HOST_TX, HOST_OVER_CAP and HOST_ABORT moved by %0d, %0d and %0d, expected %0d, %0d and %0d",
+         sent_delta,
+         over_cap_delta,
+         abort_delta,
+         drop_sent,
+         over_cap,
+         aborted
+         ));
+  end
+
+  foreach (drop_checks[kind]) line = {line, $sformatf(" %s=%0d", kind, drop_checks[kind])};
+  $display("tb: host beat waits compared:%s", line);
+  required = {required, " wire_frames host_counters "};
+  for (int i = 0; i < required.len(); i++) begin
+    if (required[i] != " ") begin
+      name = {name, required.substr(i, i)};
+    end else if (name != "") begin
+      if (!drop_checks.exists(name) || drop_checks[name] == 0)
+        fail($sformatf("%s never compared", name));
+      name = "";
+    end
+  end
+  finish_test("host_frames fcs_zlib");
+endtask
+
+// Frames over the cap by one byte, and over it and aborted on their last beat, each behind a
+// 2,048-byte frame that the buffer keeps while CTRL.ENABLE is low. The dropped frame's last beat
+// finds the buffer full and the 60-byte frame behind it must be taken at once.
+task automatic test_host_drop_cap();
+  byte unsigned host[$];
+
+  drop_start();
+  for (int variant = 0; variant < 2; variant++) begin
+    string label = (variant == 0) ? "2,049-byte frame over the cap" :
+        "2,050-byte frame aborted on its last beat";
+
+    drop_await_sent(drop_sent);
+    reg_write(addr(R_CTRL), (mode << 1) | CTRL_HOST_TX_EN);
+
+    make_host_frame(host, 2048);
+    drop_send(host);
+    drop_expect_prompt("good_beats", "2,048-byte frame into an empty buffer");
+
+    make_host_frame(host, 2049 + variant);
+    drop_send(host, (variant == 0) ? -1 : 128);
+    drop_expect_prompt("dropped_beats", label);
+
+    make_host_frame(host, 60);
+    drop_send(host);
+    drop_expect_prompt("next_frames", {"60-byte frame after the ", label});
+
+    reg_write(addr(R_CTRL), (mode << 1) | CTRL_ENABLE | CTRL_HOST_TX_EN);
+    drop_sent += 2;
+  end
+  drop_finish(1, 1, "good_beats dropped_beats next_frames");
+endtask
+
+// Frames of 1,344, 2,048 and 320 bytes wait in the buffer while CTRL.ENABLE is low and leave
+// 384 bytes free. A 1,736-byte frame runs out of room at its beat 24, and only the first of them is
+// let go, which gives room for its beats up to 107. Its last beat 108 carries tuser[0] or a tkeep
+// with a hole and finds the buffer full. The frame is dropped, so the 60-byte frame behind it has
+// room.
+task automatic test_host_drop_last();
+  byte unsigned host[$];
+  int waiting_beat;
+  longint unsigned write_cycle;
+
+  drop_start();
+  for (int variant = 0; variant < 2; variant++) begin
+    string label = (variant == 0) ? "tuser[0]" : "a tkeep with a hole";
+
+    drop_await_sent(drop_sent);
+    reg_write(addr(R_CTRL), (mode << 1) | CTRL_HOST_TX_EN);
+    make_host_frame(host, 1344);
+    drop_send(host);
+    drop_expect_prompt("good_beats", "1,344-byte frame into an empty buffer");
+    make_host_frame(host, 2048);
+    drop_send(host);
+    drop_expect_prompt("good_beats", "2,048-byte frame into a buffer with room");
+    make_host_frame(host, 320);
+    drop_send(host);
+    drop_expect_prompt("good_beats", "320-byte frame into a buffer with room");
+
+    make_host_frame(host, 1736);
+    drop_send_stalled(host, (variant == 0) ? 108 : -1, (variant == 0) ? -1 : 108, 0, waiting_beat,
+                      write_cycle);
+    drop_expect_prompt("good_beats", "1,736-byte frame up to the end of the room", 0, 23);
+    $display("tb: 1,736-byte frame waited for room at beat %0d", waiting_beat);
+
+    make_host_frame(host, 60);
+    drop_send(host);
+    drop_expect_prompt("next_frames", {
+                       "60-byte frame after a frame dropped for ", label, " on its last beat"});
+
+    reg_write(addr(R_CTRL), (mode << 1) | CTRL_ENABLE | CTRL_HOST_TX_EN);
+    drop_sent += 4;
+  end
+  drop_finish(0, 2, "good_beats next_frames");
+endtask
+
+// A 1,800-byte frame waits for room in its middle and software clears CTRL.HOST_TX_EN. The rest
+// of it and a 300-byte frame behind it are dropped and need no room. Its head is released with
+// it, so once the bit is set again a 60-byte frame has room.
+task automatic test_host_drop_enable();
+  byte unsigned host[$];
+  int waiting_beat;
+  longint unsigned write_cycle;
+
+  drop_start();
+  drop_hold_tx();
+  make_host_frame(host, 2048);
+  drop_send(host);
+  drop_expect_prompt("good_beats", "2,048-byte frame into an empty buffer");
+  make_host_frame(host, 1200);
+  drop_send(host);
+  drop_expect_prompt("good_beats", "1,200-byte frame into a buffer with room");
+
+  make_host_frame(host, 1800);
+  drop_send_stalled(host, -1, -1, 1, waiting_beat, write_cycle);
+
+  // The waiting beat is due in the cycle after the one in which bvalid rose.
+  if (waiting_beat >= 0) begin
+    drop_checks["dropped_beats"]++;
+    if (drop_accepts[waiting_beat] > write_cycle + 1 + DROP_BEAT_BOUND) begin
+      fail($sformatf(
+           "1,800-byte frame: beat %0d was taken %0d cycles after HOST_TX_EN was cleared, bound %0d",
+           waiting_beat,
+           drop_accepts[waiting_beat] - write_cycle - 1,
+           DROP_BEAT_BOUND
+           ));
+    end
+    drop_expect_prompt("dropped_beats", "rest of the 1,800-byte frame after HOST_TX_EN was cleared",
+                       waiting_beat + 1);
+  end
+
+  make_host_frame(host, 300);
+  drop_send(host);
+  drop_expect_prompt("dropped_beats", "300-byte frame while HOST_TX_EN is low");
+
+  reg_write(addr(R_CTRL), (mode << 1) | CTRL_ENABLE | CTRL_HOST_TX_EN);
+  drop_host_tx_en = 1;
+  make_host_frame(host, 60);
+  drop_send(host);
+  drop_expect_prompt("next_frames", "60-byte frame after the frames dropped for HOST_TX_EN");
+  drop_sent += 3;
+  drop_finish(0, 0, "good_beats dropped_beats next_frames");
+endtask
+
+// Frames known to be dropped from their first beat, each sent into a full buffer: one-beat frames
+// with tuser[0], then 1,000-byte frames with tuser[0] or a broken tkeep on the first beat, over a
+// cap of 8 bytes, and with CTRL.HOST_TX_EN low.
+task automatic test_host_drop_first();
+  byte unsigned host[$];
+  int aborted = 0;
+
+  drop_start();
+
+  drop_fill_buffer();
+  for (int frame = 0; frame < 3; frame++) begin
+    make_host_frame(host, 16);
+    host = host[0:15];
+    drop_send(host, 0);
+    drop_expect_prompt("dropped_beats", $sformatf(
+                       "one-beat frame %0d of 3 with tuser[0] into a full buffer", frame + 1));
+    aborted++;
+  end
+  drop_next_frame("after one-beat frames with tuser[0]");
+
+  drop_fill_buffer();
+  make_host_frame(host, 1000);
+  drop_send(host, 0);
+  drop_expect_prompt("dropped_beats", "1,000-byte frame with tuser[0] on its first beat");
+  aborted++;
+  drop_next_frame("after a frame with tuser[0] on its first beat");
+
+  drop_fill_buffer();
+  make_host_frame(host, 1000);
+  drop_send(host, -1, 0);
+  drop_expect_prompt("dropped_beats",
+                     "1,000-byte frame with a hole in the tkeep of its first beat");
+  aborted++;
+  drop_next_frame("after a frame with a broken tkeep on its first beat");
+
+  drop_fill_buffer();
+  reg_write(addr(R_HOST_TX_CAP), 8);
+  make_host_frame(host, 1000);
+  drop_send(host);
+  drop_expect_prompt("dropped_beats", "1,000-byte frame over a cap of 8 bytes");
+  reg_write(addr(R_HOST_TX_CAP), 2048);
+  drop_next_frame("after a frame over the cap from its first beat");
+
+  drop_fill_buffer();
+  reg_write(addr(R_CTRL), (mode << 1));
+  drop_host_tx_en = 0;
+  make_host_frame(host, 1000);
+  drop_send(host);
+  drop_expect_prompt("dropped_beats", "1,000-byte frame while HOST_TX_EN is low");
+  reg_write(addr(R_CTRL), (mode << 1) | CTRL_HOST_TX_EN);
+  drop_host_tx_en = 1;
+  drop_next_frame("after a frame dropped for HOST_TX_EN");
+
+  drop_finish(1, aborted, "good_beats dropped_beats next_frames");
+endtask
+
+//----------------------------------------------------------------------------------------------
 // reset in mid-traffic, and host TX across a reset
 //----------------------------------------------------------------------------------------------
 
@@ -2599,6 +3020,10 @@ task automatic run_test(input string name);
     "los": test_los();
     "host": test_host();
     "host-cap": test_host_cap();
+    "host-drop-cap": test_host_drop_cap();
+    "host-drop-last": test_host_drop_last();
+    "host-drop-enable": test_host_drop_enable();
+    "host-drop-first": test_host_drop_first();
     "reset": test_reset();
     "hitless": test_hitless();
     "regs": test_regs();

@@ -190,6 +190,24 @@ $(eval $(call tb_test,host-cap-10g,host-cap,0,94,,))
 
 $(eval $(call tb_test,host-cap-40g,host-cap,2,95,,))
 
+# Host frames dropped while the buffer is full or nearly full: over the cap, aborted or with a broken
+# tkeep on the last or the first beat, and with HOST_TX_EN cleared while a frame waits for room
+$(eval $(call tb_test,host-drop-cap-10g,host-drop-cap,0,96,,))
+
+$(eval $(call tb_test,host-drop-last-10g,host-drop-last,0,97,,))
+
+$(eval $(call tb_test,host-drop-enable-10g,host-drop-enable,0,98,,))
+
+$(eval $(call tb_test,host-drop-first-10g,host-drop-first,0,99,,))
+
+$(eval $(call tb_test,host-drop-cap-40g,host-drop-cap,2,196,,))
+
+$(eval $(call tb_test,host-drop-last-40g,host-drop-last,2,197,,))
+
+$(eval $(call tb_test,host-drop-enable-40g,host-drop-enable,2,198,,))
+
+$(eval $(call tb_test,host-drop-first-40g,host-drop-first,2,199,,))
+
 $(eval $(call tb_test,reset-10g,reset,0,101,,4))
 
 $(eval $(call tb_test,hitless-10g,hitless,0,111,$(call sim_plusarg,WATCHDOG=400000),32))
