@@ -148,6 +148,54 @@ task automatic test_selftest40();
   $finish;
 endtask
 
+// The monitor's checks for unknown outputs. FORCE_X names the port that is forced to x on the
+// testbench side of the port engine: rx_slip in reset, s_axis_tx_tready after it, s_axil_rdata
+// while a read's rvalid is high, or tx_block over several TX requests. Without FORCE_X nothing is
+// forced and the run must pass.
+task automatic test_selftest_unknown();
+  string port;
+  int unsigned data;
+
+  if (!$value$plusargs("FORCE_X=%s", port)) port = "";
+  if (port != "") $display("tb: selftest-unknown: x forced onto %s", port);
+
+  // one cycle in the middle of reset
+  if (port == "rx_slip") begin
+    fork
+      begin
+        repeat (3) after_edge();
+        force rx_slip = 'x;
+        after_edge();
+        release rx_slip;
+      end
+    join_none
+  end
+  reset_block(5, 1);
+
+  if (port == "s_axis_tx_tready") begin
+    force s_axis_tx_tready = 1'bx;
+    repeat (2) after_edge();
+    release s_axis_tx_tready;
+  end
+  reg_expect(addr(R_ID), tb_reg_const(0), "ID");
+
+  if (port == "s_axil_rdata") begin
+    force s_axil_rdata = 'x;
+    reg_read(addr(R_VERSION), data);
+    release s_axil_rdata;
+  end
+  reg_expect(addr(R_VERSION), tb_reg_const(1), "VERSION");
+
+  if (port == "tx_block") begin
+    force tx_block = 'x;
+    repeat (8) after_edge();
+    release tx_block;
+  end
+
+  repeat (200) after_edge();
+  finish_test("reset_cycles tx_handshake");
+endtask
+
 // One triggering message gives one good order
 task automatic test_smoke();
   feed_frame frame;
@@ -2583,6 +2631,7 @@ task automatic run_test(input string name);
   case (name)
     "selftest": test_selftest();
     "selftest40": test_selftest40();
+    "selftest-unknown": test_selftest_unknown();
     "smoke": test_smoke();
     "kill": test_kill();
     "kill-smoke": test_kill_smoke();

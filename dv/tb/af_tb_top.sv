@@ -185,6 +185,17 @@ module af_tb_top;
     end
   end
 
+  // The block is in reset as soon as rst_n is low, and only the release passes the synchronizer.
+  // Every output register has been cleared, or has loaded tx_ready, by the first rising edge with
+  // rst_n low, even in a netlist that starts from x. The reset checks therefore start in the cycle
+  // after that edge. At a later reset checks_on adds the edge itself, because the ports were known.
+  bit reset_taken;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_taken <= 1'b1;
+    else if (!in_reset) reset_taken <= 1'b0;
+  end
+
   //--------------------------------------------------------------------------------------------
   // port monitor: every model call happens here, in a fixed order within the cycle
   //--------------------------------------------------------------------------------------------
@@ -518,14 +529,76 @@ module af_tb_top;
     fail($sformatf("TX control block of type %h", block_type));
   endfunction
 
+  function automatic void unknown_port(string port, string when, string value);
+    fail($sformatf("%s unknown %s: %s", port, when, value));
+  endfunction
+
+  // The control outputs must be known in every cycle in which the reset checks run and after
+  // reset, and data and responses whenever their valid is high. The bytes of a copy beat that
+  // tkeep leaves out carry no data, so only the kept ones must be known.
+  function automatic void check_known();
+    string when;
+
+    if (in_reset && !(checks_on || reset_taken)) return;
+    when = in_reset ? "in reset" : "after reset";
+
+    // control outputs
+    if ($isunknown(s_axil_awready))
+      unknown_port("s_axil_awready", when, $sformatf("%b", s_axil_awready));
+    if ($isunknown(s_axil_wready))
+      unknown_port("s_axil_wready", when, $sformatf("%b", s_axil_wready));
+    if ($isunknown(s_axil_bvalid))
+      unknown_port("s_axil_bvalid", when, $sformatf("%b", s_axil_bvalid));
+    if ($isunknown(s_axil_arready))
+      unknown_port("s_axil_arready", when, $sformatf("%b", s_axil_arready));
+    if ($isunknown(s_axil_rvalid))
+      unknown_port("s_axil_rvalid", when, $sformatf("%b", s_axil_rvalid));
+    if ($isunknown(m_axis_rx_tvalid))
+      unknown_port("m_axis_rx_tvalid", when, $sformatf("%b", m_axis_rx_tvalid));
+    if ($isunknown(s_axis_tx_tready))
+      unknown_port("s_axis_tx_tready", when, $sformatf("%b", s_axis_tx_tready));
+    if ($isunknown(rx_slip)) unknown_port("rx_slip", when, $sformatf("%b", rx_slip));
+    if ($isunknown(tx_valid)) unknown_port("tx_valid", when, $sformatf("%b", tx_valid));
+
+    // responses and data with their valid
+    for (int lane = 0; lane < 4; lane++) begin
+      if (tx_valid[lane] === 1'b1 && $isunknown(tx_block[lane])) begin
+        unknown_port($sformatf("tx_block[%0d]", lane), "with tx_valid", $sformatf(
+                     "%h", tx_block[lane]));
+      end
+    end
+    if (s_axil_bvalid === 1'b1 && $isunknown(s_axil_bresp))
+      unknown_port("s_axil_bresp", "with s_axil_bvalid", $sformatf("%b", s_axil_bresp));
+    if (s_axil_rvalid === 1'b1 && $isunknown(s_axil_rresp))
+      unknown_port("s_axil_rresp", "with s_axil_rvalid", $sformatf("%b", s_axil_rresp));
+    if (s_axil_rvalid === 1'b1 && $isunknown(s_axil_rdata))
+      unknown_port("s_axil_rdata", "with s_axil_rvalid", $sformatf("%h", s_axil_rdata));
+    if (m_axis_rx_tvalid === 1'b1) begin
+      if ($isunknown(m_axis_rx_tkeep))
+        unknown_port("m_axis_rx_tkeep", "with m_axis_rx_tvalid", $sformatf("%h", m_axis_rx_tkeep));
+      if ($isunknown(m_axis_rx_tlast))
+        unknown_port("m_axis_rx_tlast", "with m_axis_rx_tvalid", $sformatf("%b", m_axis_rx_tlast));
+      if ($isunknown(m_axis_rx_tuser))
+        unknown_port("m_axis_rx_tuser", "with m_axis_rx_tvalid", $sformatf("%b", m_axis_rx_tuser));
+      for (int i = 0; i < 16; i++) begin
+        if (m_axis_rx_tkeep[i] === 1'b1 && $isunknown(m_axis_rx_tdata[8*i+:8])) begin
+          unknown_port("m_axis_rx_tdata", $sformatf("in kept byte %0d", i), $sformatf(
+                       "%h", m_axis_rx_tdata));
+          break;
+        end
+      end
+    end
+  endfunction
+
   always @(posedge clk) begin
     now_cycle = cycle;
 `ifndef AF_TB_NO_MODEL
     afm_cycle(cycle);
 `endif
+    check_known();
 
     // reset behaviour of the ports
-    if (in_reset && checks_on) begin
+    if (in_reset && (checks_on || reset_taken)) begin
       compared_one(CMP_RESET_CYCLES);
       if (s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid || s_axil_rvalid) begin
         fail("register slave active in reset");
@@ -697,8 +770,8 @@ module af_tb_top;
     end
 
     // TX lanes
-    if (checks_on) compared_one(CMP_TX_HANDSHAKE);
-    for (int lane = 0; lane < 4 && checks_on; lane++) begin
+    if (checks_on || reset_taken) compared_one(CMP_TX_HANDSHAKE);
+    for (int lane = 0; lane < 4 && (checks_on || reset_taken); lane++) begin
       if (tx_valid[lane] !== tx_ready_before[lane]) begin
         fail($sformatf(
              "TX lane %0d: tx_valid %b, tx_ready one cycle earlier %b",

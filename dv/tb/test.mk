@@ -73,6 +73,28 @@ test-top-selftest-40g: $(TB_LIB).so $(TB_MODEL_LIB)
 	grep -q '^tb: PASS' $(TB_BUILD)/selftest-40g/sim.log
 	bash dv/tb/check_pcap.sh $(TB_BUILD)/selftest-40g/tx.pcap 16
 
+# The monitor's checks for unknown outputs, on the RTL. The run that forces nothing must pass, and
+# each run that forces x onto one port must fail with the check's message for that port. It is
+# listed with the model's tests, because Verilator has no x to force.
+TB_UNKNOWN_RUN := $(TB_BUILD)/selftest-unknown
+
+# $(call tb_unknown,PORT,MESSAGE)
+tb_unknown = mkdir -p $(TB_UNKNOWN_RUN)/$(1) && \
+  if $(call sim_run,af_tb_top,$(TB_FILELIST),5,af_t2t_top,$(call sim_dpi,$(TB_LIB)) \
+      $(call sim_dpi,$(basename $(TB_MODEL_LIB))) $(call sim_plusarg,TEST=selftest-unknown) \
+      $(call sim_plusarg,MODE=0) $(call sim_plusarg,SEED=5) $(call sim_plusarg,FORCE_X=$(1))) \
+      > $(TB_UNKNOWN_RUN)/$(1)/sim.log 2>&1; then \
+    echo "selftest-unknown: passed with x on $(1)"; exit 1; fi && \
+  grep -m 1 -F ': $(2)' $(TB_UNKNOWN_RUN)/$(1)/sim.log \
+  || { echo "selftest-unknown: no check failed on $(1) (log $(TB_UNKNOWN_RUN)/$(1)/sim.log)"; exit 1; }
+
+test-top-selftest-unknown: $(TB_DEPS)
+	$(call tb_sim,selftest-unknown,selftest-unknown,0,5,)
+	$(call tb_unknown,rx_slip,rx_slip unknown in reset)
+	$(call tb_unknown,s_axis_tx_tready,s_axis_tx_tready unknown after reset)
+	$(call tb_unknown,s_axil_rdata,s_axil_rdata unknown with s_axil_rvalid)
+	$(call tb_unknown,tx_block,tx_block[0] unknown with tx_valid)
+
 $(eval $(call tb_test,smoke-10g,smoke,0,11,,1))
 
 $(eval $(call tb_test,smoke-25g,smoke,1,12,,1))
