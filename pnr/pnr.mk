@@ -12,6 +12,11 @@ LAYOUT_ARGS = DESIGN_CONFIG=$(abspath pnr/config.mk) WORK_HOME=$(LAYOUT_BUILD) \
 	SYNTH_NETLIST_FILES=$(LAYOUT_NETLIST) SDC_FILE=$(LAYOUT_SDC) NUM_CORES=$(NUM_CORES) \
 	-o $(LAYOUT_RESULTS)/1_2_yosys.v -o $(LAYOUT_RESULTS)/1_2_yosys.sdc
 
+# The summary goes to a file first, because a pipe into tee would hide the exit status of a run
+# that fails sign-off.
+layout_summary = python3 pnr/report.py $(LAYOUT_BUILD) > $(LAYOUT_BUILD)/summary.txt; \
+	status=$$?; cat $(LAYOUT_BUILD)/summary.txt; exit $$status
+
 .PHONY: pnr pnr-report
 
 pnr:
@@ -23,7 +28,8 @@ pnr:
 	cp $(LAYOUT_SDC) $(LAYOUT_RESULTS)/1_2_yosys.sdc
 	$(call layout_flow,$(LAYOUT_ARGS) finish) > $(LAYOUT_BUILD)/flow.log 2>&1 \
 		|| { tail -n 40 $(LAYOUT_BUILD)/flow.log; exit 1; }
-	python3 pnr/report.py $(LAYOUT_BUILD) | tee $(LAYOUT_BUILD)/summary.txt
+	@$(layout_summary)
 
 pnr-report:
-	python3 pnr/report.py $(LAYOUT_BUILD)
+	@test -d $(LAYOUT_BUILD) || { echo "no layout in $(LAYOUT_BUILD): run make pnr first"; exit 1; }
+	@$(layout_summary)

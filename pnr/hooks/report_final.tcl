@@ -47,7 +47,30 @@ foreach line [split [read $drc_report] "\n"] {
 }
 close $drc_report
 set antenna_count [check_antennas -report_file $::env(REPORTS_DIR)/6_final_antenna.rpt]
-set open_count [check_wiring]
+
+# signal nets of two or more pins without a wire
+set unrouted_nets {}
+foreach net [$block getNets] {
+  if { [$net isSpecial] || [$net getSigType] in {POWER GROUND} } {
+    continue
+  }
+  if { [$net getBTermCount] + [llength [$net getITerms]] > 1 && [$net getWire] eq "NULL" } {
+    lappend unrouted_nets [$net getName]
+  }
+}
+set unrouted_report [open $::env(REPORTS_DIR)/6_final_unrouted.rpt w]
+foreach name $unrouted_nets {
+  puts $unrouted_report $name
+}
+close $unrouted_report
+if { [llength $unrouted_nets] == 0 && ![design_is_routed] } {
+  error "design_is_routed finds an unrouted net that the net count missed"
+}
+
+# The wiring check for opens and dead ends is the router's own command, so it is sourced from the
+# file that the tool include names.
+source $::env(LAYOUT_WIRING_CHECK_TCL)
+set open_count [layout_wiring_faults]
 
 set out [open $::env(REPORTS_DIR)/6_final_design.rpt w]
 puts $out "cells $cells"
@@ -59,5 +82,6 @@ puts $out "core_area_um2 [format %.1f $core_area]"
 puts $out "utilization_percent [format %.1f [expr { 100.0 * ($cell_area + $macro_area) / $core_area }]]"
 puts $out "drc_violations $drc_count"
 puts $out "antenna_violations $antenna_count"
+puts $out "unrouted_nets [llength $unrouted_nets]"
 puts $out "wiring_faults $open_count"
 close $out
