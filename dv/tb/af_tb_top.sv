@@ -538,8 +538,8 @@ module af_tb_top;
     fail($sformatf("%s unknown %s: %s", port, when, value));
   endfunction
 
-  // The control outputs must be known in every cycle in which the reset checks run and after
-  // reset, and data and responses whenever their valid is high. The bytes of a copy beat that
+  // The control outputs and the responses must be known in every cycle in which the reset checks
+  // run and after reset, and data whenever its valid is high. The bytes of a copy beat that
   // tkeep leaves out carry no data, so only the kept ones must be known.
   function automatic void check_known();
     string when;
@@ -554,10 +554,12 @@ module af_tb_top;
       unknown_port("s_axil_wready", when, $sformatf("%b", s_axil_wready));
     if ($isunknown(s_axil_bvalid))
       unknown_port("s_axil_bvalid", when, $sformatf("%b", s_axil_bvalid));
+    if ($isunknown(s_axil_bresp)) unknown_port("s_axil_bresp", when, $sformatf("%b", s_axil_bresp));
     if ($isunknown(s_axil_arready))
       unknown_port("s_axil_arready", when, $sformatf("%b", s_axil_arready));
     if ($isunknown(s_axil_rvalid))
       unknown_port("s_axil_rvalid", when, $sformatf("%b", s_axil_rvalid));
+    if ($isunknown(s_axil_rresp)) unknown_port("s_axil_rresp", when, $sformatf("%b", s_axil_rresp));
     if ($isunknown(m_axis_rx_tvalid))
       unknown_port("m_axis_rx_tvalid", when, $sformatf("%b", m_axis_rx_tvalid));
     if ($isunknown(s_axis_tx_tready))
@@ -572,10 +574,6 @@ module af_tb_top;
                      "%h", tx_block[lane]));
       end
     end
-    if (s_axil_bvalid === 1'b1 && $isunknown(s_axil_bresp))
-      unknown_port("s_axil_bresp", "with s_axil_bvalid", $sformatf("%b", s_axil_bresp));
-    if (s_axil_rvalid === 1'b1 && $isunknown(s_axil_rresp))
-      unknown_port("s_axil_rresp", "with s_axil_rvalid", $sformatf("%b", s_axil_rresp));
     if (s_axil_rvalid === 1'b1 && $isunknown(s_axil_rdata))
       unknown_port("s_axil_rdata", "with s_axil_rvalid", $sformatf("%h", s_axil_rdata));
     if (m_axis_rx_tvalid === 1'b1) begin
