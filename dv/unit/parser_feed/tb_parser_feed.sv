@@ -76,6 +76,7 @@ module tb_parser_feed;
   longint cycle_limit;
   int errors;
   pf_model model;
+  bit group_toggle;
 
   task automatic fail(string text);
     errors++;
@@ -126,6 +127,9 @@ module tb_parser_feed;
     bit end_in_close;
     int live_kept;
     bit live_closed;
+    // group decision seen at the ports while the group changes under the frames
+    int feed_seen;
+    int lookups_seen;
   endclass
 
   tb_frame frames[$];
@@ -410,17 +414,20 @@ module tb_parser_feed;
     f.expect_pass = (f.res.causes() == '0) && !f.fcs_bad;
     frames.push_back(f);
     frames_sent++;
+    exp_count[CNT_RX_FRAMES]++;
+    exp_count[CNT_FEED_HEADER] += f.res.hdr_event;
+    exp_count[CNT_FEED_SHORT] += f.res.short_event;
+    exp_count[CNT_FEED_TRUNC] += f.res.trunc_event;
+    exp_count[CNT_FEED_OVERRUN] += f.res.overruns;
+
+    // with a changing group the lookups and feed frames are counted per frame at the end
+    if (group_toggle) return;
     foreach (f.res.lookups[i]) begin
       lookups_expected.push_back(f.res.lookups[i]);
       lookup_fid.push_back(f.index % NUM_FIDS);
       lookup_frame.push_back(f.index);
     end
-    exp_count[CNT_RX_FRAMES]++;
     exp_count[CNT_FEED_FRAMES] += f.res.group;
-    exp_count[CNT_FEED_HEADER] += f.res.hdr_event;
-    exp_count[CNT_FEED_SHORT] += f.res.short_event;
-    exp_count[CNT_FEED_TRUNC] += f.res.trunc_event;
-    exp_count[CNT_FEED_OVERRUN] += f.res.overruns;
     exp_count[CNT_MSG_MATCH] += f.res.lookups.size();
   endfunction
 
@@ -874,6 +881,39 @@ module tb_parser_feed;
   verdict_t verdicts[$];
   int dones;
 
+  function automatic int stamp_at(tb_frame owner, int position);
+    return (position < owner.stamp_of.size()) ? owner.stamp_of[position] : -1;
+  endfunction
+
+  task automatic check_lookup(pf_lookup_t e, int fid, int stamp);
+    if (lookup.instr != e.instr || lookup.price != e.price || lookup.qty != e.qty
+        || lookup.set != e.set || int'(lookup.fid) != fid || int'(lookup.stamp) != stamp) begin
+      fail($sformatf(
+           "lookup fid %0d instr %h price %h qty %h set %h stamp %0d, expected %0d %h %h %h %h %0d",
+           lookup.fid,
+           lookup.instr,
+           lookup.price,
+           lookup.qty,
+           lookup.set,
+           lookup.stamp,
+           fid,
+           e.instr,
+           e.price,
+           e.qty,
+           e.set,
+           stamp
+           ));
+    end
+  endtask
+
+  // the newest opened frame with this ID, which holds while fewer than 16 frames are in flight
+  function automatic tb_frame frame_of_fid(int fid);
+    for (int k = allocs - 1; k >= 0; k--) begin
+      if (frames[k].index % NUM_FIDS == fid) return frames[k];
+    end
+    return null;
+  endfunction
+
   task automatic tagged_end(tb_frame f);
     f.pbeat_ends++;
     if (f.pbeat_bytes != f.res.kept) begin
@@ -971,38 +1011,34 @@ module tb_parser_feed;
         end
       end
 
-      if (lookup.valid) begin
+      // the frame of a feed frame event, while the group changes under the frames
+      if (group_toggle && ev_parser[CNT_FEED_FRAMES]) begin
+        tb_frame owner;
+        owner = frame_of_fid(int'(pbeat.fid));
+        if (owner == null) fail($sformatf("feed frame event for fid %0d", pbeat.fid));
+        else owner.feed_seen++;
+      end
+
+      if (lookup.valid && group_toggle) begin
+        tb_frame owner;
+        owner = frame_of_fid(int'(lookup.fid));
+        if (owner == null || owner.lookups_seen >= owner.res.lookups.size()) begin
+          fail($sformatf("unexpected lookup fid %0d instr %h", lookup.fid, lookup.instr));
+        end else begin
+          pf_lookup_t e;
+          e = owner.res.lookups[owner.lookups_seen];
+          owner.lookups_seen++;
+          check_lookup(e, owner.index % NUM_FIDS, stamp_at(owner, e.last_byte));
+        end
+      end else if (lookup.valid) begin
         if (lookups_expected.size() == 0) begin
           fail($sformatf("unexpected lookup instr %h", lookup.instr));
         end else begin
           pf_lookup_t e;
           int fid;
-          int stamp;
           e   = lookups_expected.pop_front();
           fid = lookup_fid.pop_front();
-          begin
-            tb_frame owner;
-            owner = frames[lookup_frame.pop_front()];
-            stamp = (e.last_byte < owner.stamp_of.size()) ? owner.stamp_of[e.last_byte] : -1;
-          end
-          if (lookup.instr != e.instr || lookup.price != e.price || lookup.qty != e.qty
-              || lookup.set != e.set || int'(lookup.fid) != fid || int'(lookup.stamp) != stamp) begin
-            fail($sformatf(
-                 "lookup fid %0d instr %h price %h qty %h set %h stamp %0d, expected %0d %h %h %h %h %0d",
-                 lookup.fid,
-                 lookup.instr,
-                 lookup.price,
-                 lookup.qty,
-                 lookup.set,
-                 lookup.stamp,
-                 fid,
-                 e.instr,
-                 e.price,
-                 e.qty,
-                 e.set,
-                 stamp
-                 ));
-          end
+          check_lookup(e, fid, stamp_at(frames[lookup_frame.pop_front()], e.last_byte));
         end
       end
 
@@ -1034,7 +1070,7 @@ module tb_parser_feed;
         clear_with_pass = 1'b0;
         clear_release   = 1'b1;
         model.clear();
-      end else if (v.pass) begin
+      end else if (v.pass && (!group_toggle || frames[v.index].feed_seen != 0)) begin
         model.commit(frames[v.index].res);
       end
     end
@@ -1718,6 +1754,108 @@ module tb_parser_feed;
   endtask
 
   // ---------------------------------------------------------------------------------------------
+  // group writes under passing frames
+
+  localparam int unsigned TOGGLE_GROUP = 0;
+
+  bit toggle_value;
+  longint toggle_due[$];
+
+  // one enable write per due cycle, alternately 0 and 1, seen from the next cycle as a register
+  // write would be
+  always @(posedge clk) begin
+    if (toggle_due.size() > 0 && toggle_due[0] <= cycle) begin
+      void'(toggle_due.pop_front());
+      toggle_value = !toggle_value;
+      cfg.group_en[TOGGLE_GROUP] <= toggle_value;
+    end
+  end
+
+  // template 0 with its fields in the first 19 bytes, so every message of 20 bytes or more fits
+  function automatic void toggle_setup();
+    group_toggle = 1'b1;
+    toggle_value = 1'b1;
+    cfg.group_en[TOGGLE_GROUP] = 1'b1;
+    cfg.msg_en[0] = 1'b1;
+    cfg.msg_instr_off[0] = 8'd3;
+    cfg.msg_price_off[0] = 8'd7;
+    cfg.msg_qty_off[0] = 8'd15;
+  endfunction
+
+  function automatic tb_frame toggle_frame(int channel, int count);
+    tb_frame f;
+    bytes_t  payload;
+    l2_opt_t l2;
+    feed_header(payload, channel, count, 32'(seq_next[channel]));
+    seq_next[channel] += count;
+    for (int i = 0; i < count; i++) begin
+      put_message(payload, $urandom_range(20, 30), cfg.msg_type[0], 0);
+    end
+    l2.tags = $urandom_range(0, 2);
+    l2.ether_type = 16'h0800;
+    l2.pre_tag_pad = 0;
+    l2.extra = 0;
+    f = new();
+    f.bytes = make_frame(
+        l2,
+        make_ipv4(
+            ip_default(
+                cfg.group_addr[TOGGLE_GROUP]
+            ),
+            make_udp(
+                int'(cfg.group_port[TOGGLE_GROUP]), payload, 0))
+    );
+    f.sof_idx = (beat_bytes == 16) ? 4 * $urandom_range(0, 3) : 4 * $urandom_range(0, 1);
+    return f;
+  endfunction
+
+  // Frames of two to eight matched messages go back to back to the group, and its enable is
+  // written once per frame, 0 to 40 cycles after the frame is queued.
+  task automatic run_group_toggle(int count);
+    gap_percent = 0;
+    for (int i = 0; i < count; i++) begin
+      tb_frame f;
+      f = toggle_frame($urandom_range(0, 3), $urandom_range(2, 8));
+      toggle_due.push_back(cycle + longint'($urandom_range(0, 40)));
+      toggle_due.sort();
+      send(f);
+    end
+    idle_cycles(60);
+  endtask
+
+  // A frame is a feed frame throughout or not at all: its feed frame event, every lookup of its
+  // messages and its sequence number, or none of them.
+  task automatic check_group_toggle();
+    int fed;
+    int skipped;
+    fed = 0;
+    skipped = 0;
+    foreach (frames[i]) begin
+      tb_frame f;
+      f = frames[i];
+      if (f.feed_seen > 1) fail($sformatf("frame %0d found %0d times", i, f.feed_seen));
+      if (f.lookups_seen != ((f.feed_seen != 0) ? f.res.lookups.size() : 0)) begin
+        fail($sformatf(
+             "frame %0d: %0d of %0d lookups, %0d feed frame events",
+             i,
+             f.lookups_seen,
+             f.res.lookups.size(),
+             f.feed_seen
+             ));
+      end
+      if (f.feed_seen != 0) begin
+        fed++;
+        exp_count[CNT_FEED_FRAMES]++;
+        exp_count[CNT_MSG_MATCH] += f.res.lookups.size();
+      end else begin
+        skipped++;
+      end
+    end
+    check_seen("feed frame", fed);
+    check_seen("frame outside the group", skipped);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
 
   initial begin
     int count;
@@ -1748,6 +1886,8 @@ module tb_parser_feed;
     cfg.max_frame = (variant == 1) ? 12'd400 : 12'd1522;
     random_templates();
     random_groups();
+    group_toggle = 1'b0;
+    if (test_name == "group_toggle") toggle_setup();
     model.cfg = cfg;
 
     beat = '0;
@@ -1764,6 +1904,7 @@ module tb_parser_feed;
     else if (test_name == "boundary") run_boundary();
     else if (test_name == "stream") run_stream(count);
     else if (test_name == "random") run_random(count);
+    else if (test_name == "group_toggle") run_group_toggle(count);
     else fail($sformatf("unknown test %s", test_name));
 
     idle_cycles(40);
@@ -1776,6 +1917,7 @@ module tb_parser_feed;
       end
     end
     if (allocs != frames_sent) fail($sformatf("%0d allocs for %0d frames", allocs, frames_sent));
+    if (group_toggle) check_group_toggle();
     exp_count[CNT_SEQ_GAP] = model.seq_gaps;
     exp_count[CNT_SEQ_DUP] = model.seq_dups;
     foreach (exp_count[c]) begin

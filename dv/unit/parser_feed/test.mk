@@ -8,7 +8,8 @@ PF_SEED ?= 1
 
 .PHONY: test-parser-directed test-parser-random-1 test-parser-random-2 test-parser-random-3 \
   test-parser-random-40g test-parser-directed-walk2 test-parser-random-walk2 test-parser-stream-10g \
-  test-parser-boundary-40g test-parser-stream-40g test-parser-stream-40g-short
+  test-parser-boundary-40g test-parser-stream-40g test-parser-stream-40g-short \
+  test-parser-group-toggle-10g test-parser-group-toggle-40g
 
 $(PF_BUILD)/tb.f: $(PF_SOURCES)
 	$(call unit_filelist,$(PF_SOURCES))
@@ -50,6 +51,19 @@ test-parser-stream-40g: $(PF_BUILD)/tb.f
 
 test-parser-stream-40g-short: $(PF_BUILD)/tb.f
 	$(call pf_run,stream-40g-short,$(shell expr $(PF_SEED) + 7),af_frame_parser,$(call sim_plusarg,test=stream) $(call sim_plusarg,variant=1) $(call sim_plusarg,frames=500) $(call sim_define,PF_BEAT16))
+
+# A group enabled and disabled under back-to-back feed frames, three seeds in each beat shape
+pf_toggle_args = $(call sim_plusarg,test=group_toggle) $(call sim_plusarg,frames=150)
+
+test-parser-group-toggle-10g: $(PF_BUILD)/tb.f
+	$(call pf_run,group-toggle-10g-1,$(PF_SEED),af_frame_parser,$(pf_toggle_args) $(call sim_define,PF_WALK2))
+	$(call pf_run,group-toggle-10g-2,$(shell expr $(PF_SEED) + 1),af_feed_framer,$(pf_toggle_args) $(call sim_define,PF_WALK2))
+	$(call pf_run,group-toggle-10g-3,$(shell expr $(PF_SEED) + 2),af_frame_parser,$(pf_toggle_args) $(call sim_define,PF_WALK2))
+
+test-parser-group-toggle-40g: $(PF_BUILD)/tb.f
+	$(call pf_run,group-toggle-40g-1,$(PF_SEED),af_frame_parser,$(pf_toggle_args) $(call sim_define,PF_BEAT16))
+	$(call pf_run,group-toggle-40g-2,$(shell expr $(PF_SEED) + 1),af_feed_framer,$(pf_toggle_args) $(call sim_define,PF_BEAT16))
+	$(call pf_run,group-toggle-40g-3,$(shell expr $(PF_SEED) + 2),af_frame_parser,$(pf_toggle_args) $(call sim_define,PF_BEAT16))
 
 # every parser and feed framer test, the target their mutants run against
 .PHONY: test-parser
