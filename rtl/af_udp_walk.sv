@@ -153,7 +153,10 @@ module af_udp_walk
                 | (cfg.group_en[g] && (cfg.group_addr[g] == dst_addr)
                    && (cfg.group_port[g] == udp_port));
     end
-    group_hit = port_here && (group_now || group_q);
+    // The group is matched once, in the beat that holds the port, and later beats of the frame
+    // take that result from its register. A group write during the frame then cannot turn the
+    // rest of it into a feed frame after its packet header has gone by.
+    group_hit = port_here && (udp_before_q[PORT_LOW] ? group_q : group_now);
     feed = group_hit && len_here && !udp_bad && !ip_bad;
     feed_new = group_hit && !group_q;
   end
@@ -288,6 +291,24 @@ module af_udp_walk
   a_len_here :
   assert property (p_len_here)
   else $error("UDP length flag differs from the one of this beat's header view");
+
+  // one group decision per frame
+  logic feed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      feed_q <= 1'b0;
+    end else if (act) begin
+      feed_q <= feed && !frame_end;
+    end
+  end
+
+  property p_feed_held;
+    @(posedge clk) disable iff (!rst_n) (len_here && udp_before_q[LEN_LOW]) |-> (feed == feed_q);
+  endproperty
+  a_feed_held :
+  assert property (p_feed_held)
+  else $error("feed flag changed after the beat that decided it");
 
   // the registered UDP lanes follow the header end of an open frame
   for (genvar c = 0; c < int'(UDP_PICK_BYTES); c++) begin : g_udp_lanes
