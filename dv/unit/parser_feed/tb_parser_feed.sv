@@ -1856,6 +1856,81 @@ module tb_parser_feed;
   endtask
 
   // ---------------------------------------------------------------------------------------------
+  // UDP lengths that no feed frame can have
+
+  // A UDP length that agrees with the IP total length is sent with the UDP header alone or with
+  // that much payload. One that does not is sent in a 64-byte frame at IHL 5.
+  function automatic tb_frame udp_length_frame(int udp_length, bit agree, bit to_group, int ihl);
+    tb_frame f;
+    bytes_t payload;
+    l2_opt_t l2;
+    ip_opt_t ip;
+    int g;
+    int port;
+    int fill;
+    g = enabled_group();
+    port = to_group ? int'(cfg.group_port[g]) : 1234;
+    fill = agree ? udp_length - 8 : 18;
+    if (fill >= 8) begin
+      feed_header(payload, $urandom_range(0, 7), 0, $urandom);
+      put_random(payload, fill - 8);
+    end else if (fill > 0) begin
+      put_random(payload, fill);
+    end
+    ip = ip_default(cfg.group_addr[g]);
+    ip.ihl = ihl;
+    ip.total_delta = (agree && udp_length < 8) ? udp_length - 8 : 0;
+    l2.tags = $urandom_range(0, 2);
+    l2.ether_type = 16'h0800;
+    l2.pre_tag_pad = 0;
+    l2.extra = 0;
+    f = new();
+    f.bytes =
+        make_frame(l2, make_ipv4(ip, make_udp(port, payload, udp_length - 8 - payload.size())));
+    f.sof_idx = (beat_bytes == 16) ? 4 * $urandom_range(0, 3) : 4 * $urandom_range(0, 1);
+    return f;
+  endfunction
+
+  function automatic tb_frame follow_frame();
+    recipe_t r;
+    r = recipe_default();
+    r.channel = $urandom_range(0, 7);
+    r.messages = $urandom_range(1, 5);
+    return feed_frame(r);
+  endfunction
+
+  // Each length goes to a group and to another port, with and without the IP total length
+  // agreeing, and is followed by feed frames, first one frame at a time and then in streams.
+  task automatic run_udp_length();
+    int lengths[$];
+    tb_frame batch[$];
+    for (int length = 0; length <= 17; length++) lengths.push_back(length);
+    lengths = {lengths, 25, 27, 4103, 4104, 4200, 65535};
+    for (int round = 0; round < 2; round++) begin
+      foreach (lengths[i]) begin
+        for (int agree = 0; agree < 2; agree++) begin
+          for (int to_group = 0; to_group < 2; to_group++) begin
+            tb_frame f;
+            if (agree && lengths[i] > 1000) continue;
+            f = udp_length_frame(lengths[i], agree, to_group, (i % 3 == 2) ? 6 : 5);
+            if (round == 0) begin
+              send(f);
+              send(follow_frame());
+              between_frames();
+            end else begin
+              batch = {f, follow_frame(), follow_frame()};
+              foreach (batch[k]) batch[k].sof_lane = 4 * $urandom_range(0, 1);
+              send_stream(batch);
+            end
+          end
+        end
+      end
+    end
+    idle_cycles(20);
+    check_seen("feed header event", exp_count[CNT_FEED_HEADER]);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
 
   initial begin
     int count;
@@ -1905,6 +1980,7 @@ module tb_parser_feed;
     else if (test_name == "stream") run_stream(count);
     else if (test_name == "random") run_random(count);
     else if (test_name == "group_toggle") run_group_toggle(count);
+    else if (test_name == "udp_length") run_udp_length();
     else fail($sformatf("unknown test %s", test_name));
 
     idle_cycles(40);
