@@ -416,7 +416,7 @@ module af_feed_walk
   // (p_first_steps), so its room checks are made for each lane straight from the beat data, with
   // the high byte from the held header when it came a beat earlier. This keeps the header's byte
   // select and the room subtract off the first step. A UDP length over FIRST_MSG + HEAD_ROOM_MAX
-  // stands for a payload clamped to the length range.
+  // stands for a payload clamped to the length range, and one under UDP_HDR for an empty payload.
   always_comb begin
     for (int u = 0; u < int'(BEAT_BYTES); u++) begin
       udp_at[u] = {(u > 0) ? data[(u+int'(BEAT_BYTES)-1)%int'(BEAT_BYTES)] : udp_len_hi, data[u]};
@@ -428,11 +428,16 @@ module af_feed_walk
     head_empty = head_len == field_t'(FIRST_MSG);
     head_one   = head_len == field_t'(FIRST_MSG + 1);
 
-    // next beat payload end
+    // Next beat payload end. A UDP length under 8 leaves no payload, so the end is put at payload
+    // offset 0, where the parser clamps the payload length. Both clamped ends come from registers
+    // and the length compares only select them, which keeps the compares off the add.
     head_base  = end_t'(head_rel) - end_t'(FIRST_MSG);
     if (head_len > field_t'(FIRST_MSG + HEAD_ROOM_MAX)) begin
       head_end_here = end_t'(head_rel) + end_t'(HEAD_ROOM_MAX);
       head_end_down = high_t'((end_t'(head_rel) + end_t'(HEAD_ROOM_MAX - (1 << LOW_W))) >> LOW_W);
+    end else if (head_len < field_t'(UDP_HDR)) begin
+      head_end_here = end_t'(head_rel) - end_t'(FEED_HDR);
+      head_end_down = high_t'((end_t'(head_rel) - end_t'(FEED_HDR + (1 << LOW_W))) >> LOW_W);
     end else begin
       head_end_here = head_base + end_t'(head_len);
       head_end_down = high_t'((head_base - end_t'(1 << LOW_W) + end_t'(head_len)) >> LOW_W);
@@ -857,9 +862,10 @@ module af_feed_walk
   // UDP length and room
   property p_head_len;
     @(posedge clk) disable iff (!rst_n)
-      (act && !sof && first && on) |-> ((head_len > field_t'(FIRST_MSG + HEAD_ROOM_MAX))
-                                        ? (first_room == room_t'(HEAD_ROOM_MAX))
-                                        : (first_room == room_t'(head_len - field_t'(FIRST_MSG))));
+      (act && !sof && first && on)
+      |-> ((head_len > field_t'(FIRST_MSG + HEAD_ROOM_MAX)) ? (first_room == room_t'(HEAD_ROOM_MAX))
+           : (head_len < field_t'(UDP_HDR)) ? (first_room == -room_t'(FEED_HDR))
+           : (first_room == room_t'(head_len - field_t'(FIRST_MSG))));
   endproperty
   a_head_len :
   assert property (p_head_len)

@@ -180,11 +180,13 @@ module af_udp_walk
     end else begin
       pay_len = len_t'(udp_len - 16'(UDP_HDR));
     end
-    // The room after the packet header is pay_len less 8 with one subtract. Under 16 bytes it is
-    // left negative without the clamp of pay_len, because the walk treats every negative room
-    // alike.
+    // The room after the packet header is pay_len less 8, taken from the UDP length with one
+    // subtract and clamped at both ends where pay_len is. It goes negative for a payload under
+    // 8 bytes.
     if (udp_len > 16'(UDP_HDR + LEN_MAX)) begin
       first_room = (LEN_W + 1)'(LEN_MAX) - (LEN_W + 1)'(FEED_HDR);
+    end else if (udp_len < 16'(UDP_HDR)) begin
+      first_room = -(LEN_W + 1)'(FEED_HDR);
     end else begin
       first_room = (LEN_W + 1)'(udp_len - 16'(UDP_HDR + FEED_HDR));
     end
