@@ -74,8 +74,8 @@ that would make long files are split into submodules.
      - parser
      - UDP port and length picked through lane selects decoded from the IPv4 header end a beat
        earlier, the UDP length check, the match of the IPv4 destination and UDP port against the
-       64 groups, and for a feed frame the set-up of the walk and the walk beat for the feed
-       framer.
+       64 groups (made once per frame, in the beat that holds the port), and for a feed frame the
+       set-up of the walk and the walk beat for the feed framer.
    * - ``af_feed_walk``
      - UDP walk
      - Feed message walk, two length prefixes per beat, with the message template match on the
@@ -547,7 +547,8 @@ adds the offset from registers. The count waits on the keep, so this keeps it of
 paths. The payload end is registered relative to the next beat, so each lane's room follows from
 it by a constant step. In the first walk beat, payload offset 8 comes from the parser's registers,
 the UDP length is picked at the lane they give, and only the low five bits of the payload end wait
-on the byte count.
+on the byte count. A UDP length under 8 gives the walk an empty payload, as it gives the parser a
+payload length of zero.
 
 Sequence tracking
 ~~~~~~~~~~~~~~~~~

@@ -816,6 +816,8 @@ Where host and hardware meet
      - The clear wins over a pass verdict in the same cycle. Reads are free.
    * - Group, message template, length and margin registers
      - A write takes effect at the end of the cycle in which its ``bvalid`` rises. A frame or
-       message being parsed at that moment may see either value.
+       message being parsed at that moment may see either value. A frame matches the groups once,
+       in the beat that holds its UDP destination port, so its packet header, sequence number and
+       lookups all see one group value.
    * - Mode and marker registers
      - Writes while enabled are ignored and flagged.
