@@ -722,7 +722,8 @@ cycle in which ``bvalid`` rises), and an event in that cycle is lost.
      - A frame not admitted to the copy buffer.
    * - 0x20A8
      - ``FEED_FRAMES``
-     - A frame that matched an enabled group.
+     - A frame whose IPv4 destination and UDP destination port matched an enabled group, whether or
+       not it meets the other conditions of a feed frame (design document, Feed format).
    * - 0x20AC
      - ``LOOKUPS``
      - A trigger table lookup.
