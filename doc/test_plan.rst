@@ -85,6 +85,9 @@ Unit tests
        resets.
    * - ``test-amlock-directed``
      - One ``af_am_lock`` with directed marker streams (see 40GBASE-R below).
+   * - ``test-amlock-interval``
+     - ``AM_INTERVAL`` written while a lane holds marker lock, with the far end moving to the new
+       spacing, and the marker slot check across each write.
    * - ``test-decode-directed``
      - ``af_rx_decode`` against its model: every slot combination from every frame state, two
        boundaries in back-to-back beats, invalid blocks in both slots, link loss and disable with
@@ -110,6 +113,14 @@ Unit tests
        end a frame and open the next.
    * - ``test-parser-boundary-40g``
      - 16-byte beats with two frame boundaries.
+   * - ``test-parser-group-toggle-10g``, ``-40g``
+     - Feed frames back to back while a group's ``ENABLE`` is written once per frame, 0 to 40
+       cycles after each frame is queued, in 8-byte and 16-byte beats. Each frame must be a feed
+       frame for all of its messages or for none.
+   * - ``test-parser-udp-length``, ``-10g``, ``-40g``
+     - UDP lengths of 0 to 17 and a few longer ones up to 65,535, agreeing with the IP total
+       length or not, to a group and to another port, each followed by feed frames that must be
+       walked and looked up.
    * - ``test-rxcheck-directed``, ``-random-1`` to ``-3``
      - ``af_fcs_check``, ``af_verdict`` and ``af_rx_copy`` on one generated stream against their
        model, with the pass bound after the decoder, 16-byte and 8-byte beats, short frames closed
@@ -127,9 +138,18 @@ Unit tests
        the transmit side, that the next frames are whole in it, and the idle gap after every
        terminate. The specification gives no delay from a quiet stage to the new mode, so the test
        waits for the lanes to show it.
+   * - ``test-txout-interval``
+     - ``AM_INTERVAL`` written while disabled in 40GBASE-R: lowered below, to and above the rounds
+       already sent, and raised, in request cycles and between rounds. The next marker round must
+       come as the transmit rule says, and later ones at the new interval.
    * - ``test-txframer-late``
      - ``af_tx_framer`` with deferred 40GBASE-R orders that start from the kept lines (see
        40GBASE-R below).
+   * - ``test-txframer-host``
+     - Host frames dropped by abort, a broken ``tkeep``, the cap and ``HOST_TX_EN``, on their first
+       or last beat or while waiting for room, into a full buffer, and the reset rule. Every beat
+       of a dropped frame must be taken without room, and the frames sent, their bytes and the
+       three host counters must be right.
 
 Model and testbench self-tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -138,7 +158,9 @@ Model and testbench self-tests
 ``test-top-selftest-40g`` loops the 40GBASE-R lane models through a stand-in for the block and
 checks them against the model's marker lock, deskew and decode, with one BIP error that both sides
 must find. ``test-top-selftest`` checks the lane model, the scrambler and slips, the TX decoder and
-the capture check against a loopback.
+the capture check against a loopback. ``test-top-selftest-unknown`` forces x onto ``rx_slip`` in reset, onto
+``s_axis_tx_tready`` after reset, onto ``s_axil_rdata`` during a read and onto ``tx_block``, and
+passes only if each run fails with that port's message, and a run with nothing forced passes.
 
 Top-level tests
 ~~~~~~~~~~~~~~~
@@ -196,6 +218,13 @@ counters and the checks on every run below.
      - ``HOST_TX_CAP`` written as 9,000 reads 2,048. Host frames of 5,000, 2,049, 2,048 and 300
        bytes, of which the first two must be dropped and counted in ``HOST_OVER_CAP`` and the
        others sent, with no buffer left stuck.
+   * - ``test-top-host-drop-cap-10g``, ``-40g``, ``test-top-host-drop-last-10g``, ``-40g``,
+       ``test-top-host-drop-enable-10g``, ``-40g``, ``test-top-host-drop-first-10g``, ``-40g``
+     - Host frames that are dropped (over the cap, aborted, with a broken ``tkeep``, or with
+       ``HOST_TX_EN`` low) on their last or first beat or while waiting for room, into a full or
+       nearly full buffer. Every beat that is dropped or has room must be taken within 4 cycles
+       (a bound of the test, not of the specification), the next frame must be taken once room
+       exists, and the counters and frames sent must match the model.
    * - ``test-top-reset-10g``, ``-25g``, ``-40g``
      - Reset in mid-traffic twice, a host frame cut by reset, and traffic afterwards.
    * - ``test-top-hitless-10g``, ``-25g``, ``-40g``
@@ -207,6 +236,18 @@ counters and the checks on every run below.
      - 10GBASE-R to 40GBASE-R and back with the datapath disabled, with orders after each change.
    * - ``test-top-skew-edge-40g``, ``test-top-skew-below-40g``
      - See 40GBASE-R below.
+   * - ``test-top-am-interval-40g``
+     - ``AM_INTERVAL`` lowered below and above the TX rounds already sent, and raised, with the
+       datapath disabled. The next TX marker round must follow the transmit rule and later ones
+       the new interval exactly. The far end follows each change, and the lanes must realign and
+       pass frames.
+   * - ``test-top-group-race-10g``, ``-40g``
+     - Group 0's ``ENABLE`` written once per frame while 400 feed frames arrive. Each frame must be
+       a feed frame for all its messages or for none, and the counters must match the frames that
+       gave orders.
+   * - ``test-top-udp-short-10g``, ``-40g``
+     - 64-byte datagrams with UDP lengths of 0 to 7, each followed by a feed frame. ``UDP_LENGTH``
+       and ``RX_FAIL`` count each short frame, and every feed frame fires.
 
 Formal and netlist targets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -333,6 +374,12 @@ test fails if a comparison that its purpose needs was never made, for example ki
 kill tests or dropped copies in the host tests, and a queue that does not drain fails too. The
 cycle watchdog is a failure, so a test that runs out of cycles never passes.
 
+The port monitor also fails a run on an output that is unknown where it must be known. The
+control outputs and the AXI4-Lite responses must be known in every cycle after reset, and in reset
+from the cycle after the first rising edge with ``rst_n`` low, and the data outputs whenever their
+valid is high (the RX copy's ``tdata`` in the bytes that ``tkeep`` marks). The RTL runs are two
+state inside the block, so these checks matter for the gate-level runs.
+
 Netlist checks
 --------------
 
@@ -340,7 +387,8 @@ The netlists of synthesis and layout are proved equal to the RTL (``make equiv-s
 ``make equiv``), with the RAM macros compared at their pins. The routed netlist runs the smoke
 tests of each mode and the 40GBASE-R kill smoke test from X under the unchanged testbench and
 reference model (``make gls``), and the synthesized netlist runs the same tests
-(``make gls-synth``), which checks that reset brings the state these tests read to a known value. These checks belong to a release and are not part of CI.
+(``make gls-synth``). With the port monitor's checks for unknown outputs, this shows that reset
+brings every control output to a known value and keeps it known. These checks belong to a release and are not part of CI.
 
 Cover points
 ------------
