@@ -845,6 +845,139 @@ module tb_tx_framer;
     drain(what);
   endtask
 
+  // The last beat of a frame waits for room in the input register, seen as a stall of the frame
+  // behind it, when HOST_TX_EN falls. The port took that beat while the bit was high, so its frame
+  // is kept, and the frame behind is taken once the bit is back.
+  task automatic last_beat_waits(input int length, input string what);
+    int probe;
+    int filler;
+
+    step = what;
+    filler = 4096 - HOST_CAP - BEAT_BYTES * (beat_count(length) - 1);
+    probe = host_tag + 2;
+    cfg.enable = 1'b0;
+    fork
+      begin
+        send(host_frame(HOST_CAP, HOST_SENT));
+        send(host_frame(filler, HOST_SENT));
+        send(host_frame(length, HOST_SENT));
+        send(host_frame(60, HOST_SENT));
+        host_done = 1'b1;
+      end
+      begin
+        wait_stall(probe + 1, STALL_CYCLES, what);
+        if ((taken_tag != probe) || (taken_beat != beat_count(length) - 1)) begin
+          $error("tb_tx_framer: %s: frame %0d beat %0d waits, not the last beat of frame %0d",
+                 what, taken_tag, taken_beat, probe);
+          errors++;
+        end
+        cfg.host_tx_en = 1'b0;
+        repeat (STALL_CYCLES) @(negedge clk);
+        cfg.host_tx_en = 1'b1;
+        repeat (2) @(negedge clk);
+        cfg.enable = 1'b1;
+      end
+    join
+    drain(what);
+  endtask
+
+  // A reset in the middle of a frame. The rest of that frame is dropped by the reset rule, and the
+  // frame after it is sent.
+  task automatic reset_in_frame(input string what);
+    int probe;
+
+    step = what;
+    probe = host_tag;
+    cfg.enable = 1'b1;
+    fork
+      send(host_frame(700, HOST_DISCARDED));
+      begin
+        while (!((taken_tag == probe) && (taken_beat == 10))) begin
+          @(negedge clk);
+        end
+        rst_n = 1'b0;
+        repeat (3) @(negedge clk);
+        rst_n = 1'b1;
+      end
+    join
+    send(host_frame(100, HOST_SENT, 0));
+    drain(what);
+  endtask
+
+  // Random host frames with aborts, tkeep holes and cap changes between frames, while the
+  // transmit side and ENABLE come and go, so that drops rewind the ring while lines are read.
+  logic random_on = 1'b0;
+
+  task automatic random_sides();
+    while (random_on) begin
+      repeat ($urandom_range(300, 1)) @(negedge clk);
+      take_on = ($urandom_range(3) != 0);
+      cfg.enable = ($urandom_range(2) != 0);
+    end
+  endtask
+
+  task automatic random_frames(input int count, input string what);
+    int cap;
+
+    step = what;
+    cap = HOST_CAP;
+    random_on = 1'b1;
+    fork
+      begin
+        for (int index = 0; index < count; index++) begin
+          int length;
+          int beats;
+          int pick;
+          int abort_beat;
+          int keep_beat;
+          host_fate_e fate;
+
+          if ($urandom_range(9) == 0) begin
+            case ($urandom_range(
+                4
+            ))
+              0: cap = 0;
+              1: cap = 60;
+              2: cap = 1000;
+              3: cap = 17;
+              default: cap = HOST_CAP;
+            endcase
+            cfg.host_tx_cap = LEN_W'(cap);
+          end
+          pick = $urandom_range(7);
+          case (pick)
+            0: length = $urandom_range(16, 1);
+            1: length = $urandom_range(80, 17);
+            2: length = cap;
+            3: length = cap + 1;
+            4: length = $urandom_range(HOST_CAP + 40, 1000);
+            default: length = $urandom_range(400, 1);
+          endcase
+          if (length < 1) begin
+            length = 1;
+          end
+          beats = beat_count(length);
+          abort_beat = ($urandom_range(6) == 0) ? $urandom_range(beats - 1) : -1;
+          keep_beat = ($urandom_range(8) == 0) ? $urandom_range(beats - 1) : -1;
+          if ((abort_beat >= 0) || (keep_beat >= 0)) begin
+            fate = HOST_ABORTED;
+          end else if (length > cap) begin
+            fate = HOST_OVER_CAP;
+          end else begin
+            fate = HOST_SENT;
+          end
+          send(host_frame(length, fate, -1, abort_beat, keep_beat));
+          repeat ($urandom_range(2)) @(negedge clk);
+        end
+        random_on = 1'b0;
+        host_done = 1'b1;
+      end
+      random_sides();
+    join
+    cfg.host_tx_cap = LEN_W'(HOST_CAP);
+    drain(what);
+  endtask
+
   task automatic host_test();
     cfg.mode = MODE_10G;
     cfg.host_tx_cap = LEN_W'(HOST_CAP);
@@ -866,6 +999,12 @@ module tb_tx_framer;
     first_enable_low("HOST_TX_EN low on the first beat");
     first_enable_falls("HOST_TX_EN falls while the first beat waits");
     enable_rises("HOST_TX_EN set in the middle of a frame");
+    if ($test$plusargs("extra")) begin
+      last_beat_waits(10, "one-beat frame waits when HOST_TX_EN falls");
+      last_beat_waits(96, "last beat waits when HOST_TX_EN falls");
+      random_frames(600, "random drops while lines are read");
+      reset_in_frame("reset in the middle of a frame");
+    end
 
     if (host_frames_left != expected_sent) begin
       $error("tb_tx_framer: %0d host frames left, %0d expected", host_frames_left, expected_sent);

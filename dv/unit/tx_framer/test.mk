@@ -9,7 +9,7 @@ TXFR_SOURCES := rtl/af_pkg.sv rtl/macros/fakeram_256x128.sv rtl/macros/fakeregfi
   $(TXFR_DIR)/tb_tx_framer.sv
 TXFR_SEED ?= 1
 
-.PHONY: test-txframer-late test-txframer-host
+.PHONY: test-txframer-late test-txframer-host test-txframer-host-extra
 
 $(TXFR_BUILD)/tb.f: $(TXFR_SOURCES)
 	$(call unit_filelist,$(TXFR_SOURCES))
@@ -23,3 +23,8 @@ test-txframer-late: $(TXFR_BUILD)/tb.f
 # host frames dropped while the buffer is full, in 10GBASE-R
 test-txframer-host: $(TXFR_BUILD)/tb.f
 	$(call txfr_run,host,16)
+
+# the host cases above, then a last beat that waits when HOST_TX_EN falls, random drops while lines
+# are read, and a reset in the middle of a frame
+test-txframer-host-extra: $(TXFR_BUILD)/tb.f
+	$(call unit_run,$(TXFR_BUILD),tb_tx_framer,host-extra,$(TXFR_SEED),af_tx_framer,$(call sim_plusarg,test=host) $(call sim_plusarg,extra),20)
