@@ -1823,6 +1823,32 @@ module tb_parser_feed;
     idle_cycles(60);
   endtask
 
+  // The same as streams, where a frame can end early and the next start in the same beat
+  task automatic run_group_toggle_stream(int count);
+    int sent;
+    sent = 0;
+    while (sent < count) begin
+      tb_frame batch[$];
+      int size;
+      size = $urandom_range(1, 4);
+      for (int i = 0; i < size; i++) begin
+        tb_frame f;
+        f = toggle_frame($urandom_range(0, 3), $urandom_range(2, 8));
+        f.sof_lane = 4 * $urandom_range(0, 1);
+        random_end(f, 20);
+        f.idles = ($urandom_range(0, 2) == 0) ? 0 : $urandom_range(1, 3);
+        f.start_slot0 = $urandom_range(0, (i > 0 && batch[i-1].end_kind == END_START) ? 1 : 4) == 0;
+        toggle_due.push_back(cycle + longint'($urandom_range(0, 30 * (i + 1))));
+        batch.push_back(f);
+      end
+      toggle_due.sort();
+      send_stream(batch);
+      sent += size;
+    end
+    idle_cycles(60);
+    if (BEAT_WIDTH == 16) check_seen("close beat", close_beats);
+  endtask
+
   // A frame is a feed frame throughout or not at all: its feed frame event, every lookup of its
   // messages and its sequence number, or none of them.
   task automatic check_group_toggle();
@@ -1979,8 +2005,10 @@ module tb_parser_feed;
     else if (test_name == "boundary") run_boundary();
     else if (test_name == "stream") run_stream(count);
     else if (test_name == "random") run_random(count);
-    else if (test_name == "group_toggle") run_group_toggle(count);
-    else if (test_name == "udp_length") run_udp_length();
+    else if (test_name == "group_toggle") begin
+      if ($test$plusargs("stream")) run_group_toggle_stream(count);
+      else run_group_toggle(count);
+    end else if (test_name == "udp_length") run_udp_length();
     else fail($sformatf("unknown test %s", test_name));
 
     idle_cycles(40);

@@ -10,7 +10,7 @@ PF_SEED ?= 1
   test-parser-random-40g test-parser-directed-walk2 test-parser-random-walk2 test-parser-stream-10g \
   test-parser-boundary-40g test-parser-stream-40g test-parser-stream-40g-short \
   test-parser-group-toggle-10g test-parser-group-toggle-40g test-parser-udp-length \
-  test-parser-udp-length-10g test-parser-udp-length-40g
+  test-parser-udp-length-10g test-parser-udp-length-40g test-parser-group-toggle-stream
 
 $(PF_BUILD)/tb.f: $(PF_SOURCES)
 	$(call unit_filelist,$(PF_SOURCES))
@@ -65,6 +65,13 @@ test-parser-group-toggle-40g: $(PF_BUILD)/tb.f
 	$(call pf_run,group-toggle-40g-1,$(PF_SEED),af_frame_parser,$(pf_toggle_args) $(call sim_define,PF_BEAT16))
 	$(call pf_run,group-toggle-40g-2,$(shell expr $(PF_SEED) + 1),af_feed_framer,$(pf_toggle_args) $(call sim_define,PF_BEAT16))
 	$(call pf_run,group-toggle-40g-3,$(shell expr $(PF_SEED) + 2),af_frame_parser,$(pf_toggle_args) $(call sim_define,PF_BEAT16))
+
+# The group toggles under streams, where frames can end early and a close beat starts the next
+pf_toggle_stream_args = $(pf_toggle_args) $(call sim_plusarg,stream)
+
+test-parser-group-toggle-stream: $(PF_BUILD)/tb.f
+	$(call pf_run,group-toggle-stream-10g,$(PF_SEED),af_feed_framer,$(pf_toggle_stream_args) $(call sim_define,PF_WALK2))
+	$(call pf_run,group-toggle-stream-40g,$(shell expr $(PF_SEED) + 1),af_feed_framer,$(pf_toggle_stream_args) $(call sim_define,PF_BEAT16))
 
 # UDP lengths of 0 to 17 and past the length range, each followed by feed frames
 test-parser-udp-length: $(PF_BUILD)/tb.f
