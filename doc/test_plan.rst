@@ -117,6 +117,9 @@ Unit tests
      - Feed frames back to back while a group's ``ENABLE`` is written once per frame, 0 to 40
        cycles after each frame is queued, in 8-byte and 16-byte beats. Each frame must be a feed
        frame for all of its messages or for none.
+   * - ``test-parser-group-toggle-stream``
+     - The group toggle under streamed frames with early ends and close beats, in 8-byte and
+       16-byte beats.
    * - ``test-parser-udp-length``, ``-10g``, ``-40g``
      - UDP lengths of 0 to 17 and a few longer ones up to 65,535, agreeing with the IP total
        length or not, to a group and to another port, each followed by feed frames that must be
@@ -150,6 +153,11 @@ Unit tests
        or last beat or while waiting for room, into a full buffer, and the reset rule. Every beat
        of a dropped frame must be taken without room, and the frames sent, their bytes and the
        three host counters must be right.
+   * - ``test-txframer-host-extra``
+     - The host steps above, then a one-beat frame and a last beat that wait for room while
+       ``HOST_TX_EN`` falls and rises, 600 random frames with aborts and ``tkeep`` holes while
+       ``HOST_TX_CAP``, ``ENABLE`` and the transmit side change between frames, and a reset in the
+       middle of a frame.
 
 Model and testbench self-tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
