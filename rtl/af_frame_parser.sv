@@ -35,6 +35,7 @@ module af_frame_parser
   localparam int unsigned CAP_FIRST = 12;
   localparam int unsigned CAP_LAST = 41;
   localparam int unsigned PRED_W = 18;
+  localparam int unsigned LOW_W = 6;
   localparam int unsigned MIN_FRAME = 64;
   localparam int unsigned ETH_TYPE = 12;
   localparam int unsigned ETH_HDR = 14;
@@ -52,6 +53,7 @@ module af_frame_parser
   typedef logic [LEN_W-1:0] len_t;
   typedef logic signed [LEN_W+1:0] hdr_pos_t;
   typedef logic signed [PRED_W:0] gap_t;
+  typedef logic signed [LOW_W+1:0] low_t;
 
   function automatic logic is_tag(input logic [15:0] value);
     return (value == ETH_VLAN) || (value == ETH_QINQ);
@@ -67,6 +69,24 @@ module af_frame_parser
     end
   endfunction
 
+  // A gap less a beat's bytes, with only the low bits subtracted beside a copy of the high bits
+  // one down. In the beat after the prediction becomes known the gap is formed from the bound
+  // itself, because the count is then still under 64 and fits the low bits.
+  function automatic gap_t gap_less(input logic from_bound, input gap_t gap,
+                                    input logic [PRED_W-1:0] bound,
+                                    input logic [LOW_W-1:0] count_low, input logic [IDX_W:0] bytes);
+    low_t low;
+    logic [PRED_W-LOW_W:0] high;
+    if (from_bound) begin
+      high = {1'b0, bound[PRED_W-1:LOW_W]};
+      low  = low_t'(bound[LOW_W-1:0]) - low_t'(count_low) - low_t'(bytes);
+    end else begin
+      high = unsigned'(gap[PRED_W:LOW_W]);
+      low  = low_t'(gap[LOW_W-1:0]) - low_t'(bytes);
+    end
+    return signed'({(low < 0) ? high - 1'b1 : high, low[LOW_W-1:0]});
+  endfunction
+
   // frame state
   logic open_q;
   logic discard_q;
@@ -79,9 +99,12 @@ module af_frame_parser
   logic [3:0] ihl_q;
   logic ver_seen_q;
   logic pred_known_q;
+  logic pred_new_q;
   logic [PRED_W-1:0] expected_q;
   logic [PRED_W-1:0] allowed_max_q;
   logic pad_allowed_q;
+  gap_t expected_gap_q;
+  gap_t allowed_gap_q;
 
   // maximum length and room
   len_t max_frame;
@@ -377,8 +400,8 @@ module af_frame_parser
 
     // A giant ends at its maximum length. Every other beat compares its byte count with the
     // bytes that were left before the expected and the largest allowed length.
-    expected_gap = gap_t'(expected_q) - gap_t'(count_q);
-    allowed_gap = gap_t'(allowed_max_q) - gap_t'(count_q);
+    expected_gap = gap_less(pred_new_q, expected_gap_q, expected_q, count_q[LOW_W-1:0], '0);
+    allowed_gap = gap_less(pred_new_q, allowed_gap_q, allowed_max_q, count_q[LOW_W-1:0], '0);
     if (giant_cut) begin
       over_max = PRED_W'(max_frame_q) > allowed_max_q;
       at_expected = PRED_W'(max_frame_q) == expected_q;
@@ -471,6 +494,39 @@ module af_frame_parser
         || !((expected_gap == 0) || (pad_allowed_q && (expected_gap <= 0) && (allowed_gap >= 0))));
   end
 
+  // remainder of the live count
+  gap_t remain_gap[BEAT_BYTES+1];
+  len_t remain_at[BEAT_BYTES+1];
+  len_t remain;
+  gap_t expected_gap_left;
+  gap_t allowed_gap_left;
+
+  // The gaps to the expected and the largest allowed length are registers that each beat moves
+  // back by its bytes, so no subtract of the count lies ahead of the compares. The remainder is
+  // formed for every byte count, and the count only picks one, to keep the compares off the keep.
+  always_comb begin
+    for (int unsigned k = 0; k <= BEAT_BYTES; k++) begin
+      remain_gap[k] =
+          gap_less(pred_new_q, expected_gap_q, expected_q, count_q[LOW_W-1:0], (IDX_W + 1)'(k));
+      if (remain_gap[k] <= 0) begin
+        remain_at[k] = '0;
+      end else if (remain_gap[k] > gap_t'(LEN_MAX)) begin
+        remain_at[k] = LEN_MAX;
+      end else begin
+        remain_at[k] = len_t'(unsigned'(remain_gap[k]));
+      end
+    end
+    remain = '0;
+    expected_gap_left = '0;
+    for (int unsigned k = 0; k <= BEAT_BYTES; k++) begin
+      remain = remain | ((nbytes == (IDX_W + 1)'(k)) ? remain_at[k] : '0);
+      expected_gap_left = expected_gap_left
+          | ((nbytes == (IDX_W + 1)'(k)) ? remain_gap[k] : gap_t'(0));
+    end
+    allowed_gap_left =
+        gap_less(pred_new_q, allowed_gap_q, allowed_max_q, count_q[LOW_W-1:0], nbytes);
+  end
+
   // frame and header state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -488,9 +544,12 @@ module af_frame_parser
       ihl_q <= '0;
       ver_seen_q <= 1'b0;
       pred_known_q <= 1'b0;
+      pred_new_q <= 1'b0;
       expected_q <= '0;
       allowed_max_q <= '0;
       pad_allowed_q <= 1'b0;
+      expected_gap_q <= '0;
+      allowed_gap_q <= '0;
     end else begin
       if (sof) begin
         fid_q <= fid_next_q;
@@ -518,9 +577,12 @@ module af_frame_parser
         ihl_q <= ihl;
         ver_seen_q <= ver_seen || ver_here;
         pred_known_q <= pred_known || total_here;
+        pred_new_q <= !pred_known && total_here;
         expected_q <= expected;
         allowed_max_q <= allowed_max;
         pad_allowed_q <= pad_allowed;
+        expected_gap_q <= expected_gap_left;
+        allowed_gap_q <= allowed_gap_left;
 
         // cleared for the next frame
         if (frame_end) begin
@@ -531,39 +593,9 @@ module af_frame_parser
           seen_q <= '0;
           ver_seen_q <= 1'b0;
           pred_known_q <= 1'b0;
+          pred_new_q <= 1'b0;
         end
       end
-    end
-  end
-
-  // remainder of the live count
-  gap_t remain_gap[BEAT_BYTES+1];
-  len_t remain_at[BEAT_BYTES+1];
-  len_t remain;
-  logic [PRED_W-IDX_W-1:0] gap_high;
-  logic [PRED_W-IDX_W-1:0] gap_high_down;
-
-  always_comb begin
-    // The remainder is formed for every byte count from registers, and the count only picks one,
-    // to keep the subtract and the compares off the keep. A beat moves the gap back by at most 16
-    // bytes, so only the low bits are subtracted, beside a copy of the high bits one down.
-    gap_high = unsigned'(expected_gap[PRED_W:IDX_W+1]);
-    gap_high_down = gap_high - 1'b1;
-    for (int unsigned k = 0; k <= BEAT_BYTES; k++) begin
-      logic signed [IDX_W+2:0] low;
-      low = $signed({2'b00, expected_gap[IDX_W:0]}) - signed'((IDX_W + 3)'(k));
-      remain_gap[k] = signed'({(low < 0) ? gap_high_down : gap_high, low[IDX_W:0]});
-      if (remain_gap[k] <= 0) begin
-        remain_at[k] = '0;
-      end else if (remain_gap[k] > gap_t'(LEN_MAX)) begin
-        remain_at[k] = LEN_MAX;
-      end else begin
-        remain_at[k] = len_t'(unsigned'(remain_gap[k]));
-      end
-    end
-    remain = '0;
-    for (int unsigned k = 0; k <= BEAT_BYTES; k++) begin
-      remain = remain | ((nbytes == (IDX_W + 1)'(k)) ? remain_at[k] : '0);
     end
   end
 
@@ -687,5 +719,25 @@ module af_frame_parser
     assert property (@(posedge clk) disable iff (!rst_n) remain_gap[k] == expected_gap - gap_t'(k))
     else $error("remainder of the length prediction out of step with its gap");
   end
+
+  // the total length ends by byte 25, so the count is under 64 in the beat after it
+  property p_pred_new;
+    @(posedge clk) disable iff (!rst_n) pred_new_q |-> pred_known_q && (count_q < len_t'(2 ** LOW_W));
+  endproperty
+  a_pred_new :
+  assert property (p_pred_new)
+  else $error("count past the low bits of the gaps in the beat after the prediction");
+
+  // the gaps agree with the whole subtract while the prediction is known
+  property p_gap_known;
+    @(posedge clk) disable iff (!rst_n)
+      pred_known_q |-> (expected_gap == gap_t'(expected_q) - gap_t'(count_q))
+                       && (allowed_gap == gap_t'(allowed_max_q) - gap_t'(count_q))
+                       && (pred_new_q || ((expected_gap_q == expected_gap)
+                                          && (allowed_gap_q == allowed_gap)));
+  endproperty
+  a_gap_known :
+  assert property (p_gap_known)
+  else $error("gaps out of step with the prediction and the count");
 
 endmodule
