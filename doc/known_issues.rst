@@ -1,19 +1,19 @@
 Known issues
 ============
 
-Release 1.0 has every feature of the requirements and meets every target in the README's
-results. Each line below is a known weakness, with its reason. None of them lets an order on a
-failed frame leave with a good FCS.
+The block has every feature of the requirements and meets every target in the README's results.
+Each line below is a known weakness, with its reason. None of them lets an order on a failed frame
+leave with a good FCS.
 
 Weaknesses
 ----------
 
-* Timing before layout is fragile. ``make synth`` on release 1.0 meets the 2,500 ps clock at the
-  slow corner by 110.6 ps with an ideal clock, and its layout estimate by 4.0 ps. Synthesis gives
-  the same netlist for the same source, but a change of structure anywhere moves unrelated paths by
-  100 ps or more. Earlier versions of the same logic missed by up to 79.9 ps (the input
-  ``tx_ready[0]`` into the output stage, and the parser's live count), and the feed framer lost up
-  to 290 ps of its own slack from rewrites that kept its logic. A change therefore needs
+* Timing before layout is fragile. ``make synth`` meets the 2,500 ps clock at the slow corner by
+  77.2 ps with an ideal clock, and its layout estimate by 47.3 ps. Synthesis gives the same netlist
+  for the same source, but a change of structure anywhere moves unrelated paths by 100 ps or more.
+  Earlier versions of the same logic missed by up to 79.9 ps (the input ``tx_ready[0]`` into the
+  output stage, and the parser's live count, whose subtract is now registered), and the feed framer
+  lost up to 290 ps of its own slack from rewrites that kept its logic. A change therefore needs
   ``make synth`` again, and layout (``make pnr``) has met the clock on every netlist it was given.
 * In 40GBASE-R a start block can be at ``tx_block`` 14 cycles after its completing block when a TX
   marker round follows the last round before the fire, one cycle over the 13 that the architecture
@@ -103,6 +103,37 @@ Weaknesses
   target still holds.
 * In 10GBASE-R and 25GBASE-R the framer's promise never to starve a started frame holds for a taker
   of one block per cycle, which the output stage is in those modes.
+* A host beat waits for room until the beat that makes its frame one to drop has arrived, because
+  the fault is not known before. The port takes beats in order, so a beat of a frame that will be
+  dropped also waits behind an earlier frame's last beat that still needs room, and while it waits
+  a ``HOST_TX_EN`` that falls does not let it through. ``HOST_TX_CAP`` is compared with each beat's
+  running count as the port takes it, so a cap written in the middle of a frame applies from the
+  next beat. The interface document does not say when a cap write applies to a frame under way.
+* The host drop tests (``test-top-host-drop-*``) require every beat that is dropped or has room to
+  be taken within 4 cycles, a bound of the tests rather than of the specification. They fill the
+  buffer by holding ``ENABLE`` low, because the framer reads lines ahead of ``tx_ready``. The
+  reset rule's drop is tested in the unit testbench only, because the buffer is empty after a
+  reset at the top level.
+* The reference model applies a ``CTRL`` write to a host beat taken in the cycle in which
+  ``bvalid`` rises, one cycle before the write takes effect by the interface document. The host
+  tests do not write ``CTRL`` in that cycle, so the difference has not shown.
+* The specification does not say where the receive side's marker slots fall after an
+  ``AM_INTERVAL`` write while a lane holds marker lock. The block places the next slot but one with
+  the new value, so a lane whose far end has already moved loses marker lock once (one
+  ``AM_LOCK_LOSS``) and relocks. ``test-top-am-interval-40g`` therefore clears the counters after
+  the lanes realign.
+* The checks for unknown outputs start at the first rising edge with ``rst_n`` low, so the part of
+  the first cycle before it is not checked, although the outputs are low as soon as ``rst_n`` is.
+  Verilator runs two states, where the checks never fire, and no forced run covers the RX copy
+  outputs or the responses.
+* ``test-top-group-race-10g`` and ``-40g`` match counter events to frames by frame ID, so they
+  assume that fewer than 16 frames are in flight.
+* ``test-top-latency-25g`` requires that its orders meet more than one TX request phase. At seed 32,
+  the seed it runs at, they do, but at seed 3 every order met the same phase and the run fails on
+  that check (its latencies were 7 and 8 cycles).
+* The layout's wiring count takes rings and joints as faults besides opens and dead ends, so a
+  harmless ring would fail ``make pnr``. The hook that times the reset pins again finds the
+  synchronizer's pins through the port name ``rst_n`` and stops if that port is renamed.
 * Several steps of the feed walk rest on frame-layout facts that are asserted and checked in
   simulation but not proved (for example that the first walk beat holds the UDP length's low
   byte).
