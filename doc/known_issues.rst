@@ -77,8 +77,7 @@ Weaknesses
 * The RAM macros are placed by hand (layout notes, Macro placement). Detailed routing is sensitive
   to where a register file's pin edge falls on the 48 nm grid of M5 tracks, and moving that column
   by 4 nm left 1,527 faults, so a moved macro must keep the rules given there. Routing closure is
-  shown on the netlists of release 1.0 and four earlier versions of the RTL, not for every
-  netlist.
+  shown on the netlist of the present RTL and on six earlier ones, not for every netlist.
 * Every input may change 0 ps after the edge while the clock tree arrives over 200 ps after it at
   BC, so layout pads the input paths with about 10,000 to 14,000 hold buffers. The port budgets
   are placeholders until the gearbox and host sides give theirs.
