@@ -69,15 +69,15 @@ From `make pnr` on ASAP7 at 2,500 ps:
 
 | Item | Count |
 |---|---|
-| Standard cells (no fill or tap cells) | 263,757 |
-| Registers | 45,541 |
+| Standard cells (no fill or tap cells) | 263,992 |
+| Registers | 45,564 |
 | RAM macros | 17: eight `fakeram7_256x256` (trigger table), one `fakeram_256x128` (templates), eight `fakeregfile_128x64` (RX copy and host TX buffers) |
-| Standard cell area after synthesis (`make synth`) | 59,420 um2 |
+| Standard cell area after synthesis (`make synth`) | 59,479 um2 |
 | Core | 133,767 um2, 46.7% filled by cells and macros |
 
 ## Results
 
-Every figure below was measured on release 1.0 with the make target named beside it. The tests
+Every figure below was measured on the present tree with the make target named beside it. The tests
 ran in `bash .ci/run` on a clean clone.
 
 | Target | Requirement | 10GBASE-R | 25GBASE-R | 40GBASE-R | Make target |
@@ -95,15 +95,15 @@ with a new request phase for each order, and none of its 96 starts fell on a mis
 
 | Check | Requirement | Measured | Make target |
 |---|---|---|---|
-| Clock at the ASAP7 slow corner before layout | 2,500 ps | met by 110.6 ps with an ideal clock, every endpoint; layout estimate +4.0 ps | `make synth` |
-| Each unit alone | 2,500 ps | every unit meets it between its own registers (smallest internal slack +227.6 ps, the TX framer); the parser, the trigger table and the output stage miss by 15.1 to 20.1 ps only from inputs that the unit runs take 750 ps late | `make synth-units` |
-| Layout at WC and BC | setup met at 2,500 ps at WC, hold met at BC, no DRC errors, every net routed | setup +255.3 ps at WC after routing (+35.1 ps after the clock tree), hold +13.4 ps at BC, 0 DRC and 0 antenna faults, every net routed, no slew, capacitance or fan-out faults, 424 s in the flow on six cores | `make pnr` |
-| Equivalence of the netlists with the RTL | a proof | proved for the synthesized netlist (339 s) and the routed netlist (116 s), 3,904 points each: the 461 output bits and the pins of the 17 macros | `make equiv-synth`, `make equiv` |
-| Gate-level simulation from X | the smoke tests pass, and control outputs are known after reset | 4 of 4 pass on the routed netlist and 4 of 4 on the synthesized netlist (10G, 25G and 40G smoke, 40G kill smoke), 3 to 6 s each | `make gls`, `make gls-synth` |
+| Clock at the ASAP7 slow corner before layout | 2,500 ps | met by 77.2 ps with an ideal clock, every endpoint; layout estimate +47.3 ps | `make synth` |
+| Each unit alone | 2,500 ps | every unit meets it between its own registers (smallest internal slack +88.1 ps, the UDP walk); the parser, the trigger table and the output stage miss by 15.7 to 35.0 ps only from inputs that the unit runs take 750 ps late | `make synth-units` |
+| Layout at WC and BC | setup met at 2,500 ps at WC, hold met at BC, no DRC errors, every net routed | setup +298.6 ps at WC after routing (+57.3 ps after the clock tree), hold +14.9 ps at BC, setup and hold also met at the other corner, 0 DRC and 0 antenna faults, every net routed, 7 slew faults and no capacitance or fan-out faults, 528 s in the flow on six cores; the target fails on any negative slack, DRC or antenna fault or unrouted net | `make pnr` |
+| Equivalence of the netlists with the RTL | a proof | proved for the synthesized netlist (217 s) and the routed netlist (441 s), 3,904 points each: the 461 output bits and the pins of the 17 macros | `make equiv-synth`, `make equiv` |
+| Gate-level simulation from X | the smoke tests pass, and control outputs are known after reset | 4 of 4 pass on the routed netlist and 4 of 4 on the synthesized netlist (10G, 25G and 40G smoke, 40G kill smoke), 9 to 16 s each, with every control output and response known in reset from the first clock edge and in every cycle after it, and data known whenever its valid is high | `make gls`, `make gls-synth` |
 | Line and branch coverage | 90% each, and the test plan's cover points | 98.5% of lines and 97.0% of branches of the RTL, all 54 cover points reached | `make coverage` |
 | Kill and deskew invariants | proved at small sizes | the kill proofs at full size, and the deskew's no-loss, order, read-out and alignment-hold properties proved by induction at FIFO depths 2 and 3 | `make formal` |
 | Mutants | every one caught, at most two waived | 43 rows: 41 killed, 2 waived with their reasons | `make mutants` |
-| Tests | all pass | 90 of 90 pass (model, unit and top-level tests), none expected to fail | `make test` |
+| Tests | all pass | 114 of 114 pass (model, unit and top-level tests), none expected to fail | `make test` |
 
 ## Documents
 
@@ -140,7 +140,7 @@ steps, and `tools/` holds the tool commands.
 
 ## Known issues
 
-Release 1.0 meets every target of the requirements in the results above. The known issues
+The block meets every target of the requirements in the results above. The known issues
 document lists its weaknesses, with a reason for each. The main ones are:
 
 - A 40GBASE-R start block can take 14 cycles after its completing block when a TX marker round
@@ -160,8 +160,10 @@ document lists its weaknesses, with a reason for each. The main ones are:
 Release 1.0 is the first release of the block, and `VERSION` reads 0x0001_0000 (major 1, minor
 0). It contains every unit of the requirements in all three modes, the register header, the
 reference model and testbenches, the formal proofs, the mutant table, and the scripts for
-synthesis, layout, the equivalence check and the gate-level runs, with the results above measured
-on it.
+synthesis, layout, the equivalence check and the gate-level runs.
+
+The present tree carries repairs made after release 1.0 (see the commit history), and `VERSION`
+still reads 0x0001_0000.
 
 It does not contain the later work (an inline pre-trade risk gate, an order-entry TCP engine with
 speculative transmit, and a market-data feed handler with A/B line arbitration), port timing
