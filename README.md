@@ -99,7 +99,7 @@ with a new request phase for each order, and none of its 96 starts fell on a mis
 | Each unit alone | 2,500 ps | every unit meets it between its own registers (smallest internal slack +88.1 ps, the UDP walk); the parser, the trigger table and the output stage miss by 15.7 to 35.0 ps only from inputs that the unit runs take 750 ps late | `make synth-units` |
 | Layout at WC and BC | setup met at 2,500 ps at WC, hold met at BC, no DRC errors, every net routed | setup +298.6 ps at WC after routing (+57.3 ps after the clock tree), hold +14.9 ps at BC, setup and hold also met at the other corner, 0 DRC and 0 antenna faults, every net routed, 7 slew faults and no capacitance or fan-out faults, 528 s in the flow on six cores; the target fails on any negative slack, DRC or antenna fault or unrouted net | `make pnr` |
 | Equivalence of the netlists with the RTL | a proof | proved for the synthesized netlist (217 s) and the routed netlist (441 s), 3,904 points each: the 461 output bits and the pins of the 17 macros | `make equiv-synth`, `make equiv` |
-| Gate-level simulation from X | the smoke tests pass, and control outputs are known after reset | 4 of 4 pass on the routed netlist and 4 of 4 on the synthesized netlist (10G, 25G and 40G smoke, 40G kill smoke), 9 to 16 s each, with every control output and response known in reset from the first clock edge and in every cycle after it, and data known whenever its valid is high | `make gls`, `make gls-synth` |
+| Gate-level simulation from X | the smoke tests pass, and control outputs are known after reset | 4 of 4 pass on the routed netlist and 4 of 4 on the synthesized netlist (10G, 25G and 40G smoke, 40G kill smoke), 9 to 16 s each, with every control output and response known in reset from the cycle after its first clock edge and in every cycle after reset, and data known whenever its valid is high | `make gls`, `make gls-synth` |
 | Line and branch coverage | 90% each, and the test plan's cover points | 98.5% of lines and 97.0% of branches of the RTL, all 54 cover points reached | `make coverage` |
 | Kill and deskew invariants | proved at small sizes | the kill proofs at full size, and the deskew's no-loss, order, read-out and alignment-hold properties proved by induction at FIFO depths 2 and 3 | `make formal` |
 | Mutants | every one caught, at most two waived | 43 rows: 41 killed, 2 waived with their reasons | `make mutants` |
