@@ -722,8 +722,9 @@ cycle in which ``bvalid`` rises), and an event in that cycle is lost.
      - A frame not admitted to the copy buffer.
    * - 0x20A8
      - ``FEED_FRAMES``
-     - A frame whose IPv4 destination and UDP destination port matched an enabled group, whether or
-       not it meets the other conditions of a feed frame (design document, Feed format).
+     - An unfragmented IPv4 UDP datagram (version 4, IHL 5 or more) whose IPv4 destination and UDP
+       destination port matched an enabled group, whether or not its header checksum, total length
+       and UDP length pass.
    * - 0x20AC
      - ``LOOKUPS``
      - A trigger table lookup.
