@@ -197,9 +197,13 @@ Host TX slave (AXI4-Stream, 128 bits)
 
 Host frames pass through a 4,096-byte store-and-forward buffer and are sent only whole. A frame is
 sent with zero padding up to 60 bytes and a computed FCS. A frame longer than ``HOST_TX_CAP`` is
-dropped whole and counted in ``HOST_OVER_CAP``. A beat whose ``tkeep`` breaks the rule above makes
-the frame count as aborted. A frame dropped because of ``HOST_TX_EN`` or the reset rule is not
-counted in ``HOST_ABORT`` or ``HOST_OVER_CAP``, and abort wins over the cap when both apply.
+dropped whole and counted in ``HOST_OVER_CAP``. The cap is compared with the frame's running
+length as the port takes each beat, with the value in force in that cycle, so a frame that has
+passed the cap stays dropped even if the cap is raised before its ``tlast``. A beat whose ``tkeep``
+breaks the rule above makes the frame count as aborted. ``HOST_ABORT`` and ``HOST_OVER_CAP`` count
+a frame when its ``tlast`` is taken, and abort wins over the cap when both apply. A frame dropped
+because of ``HOST_TX_EN`` or the reset rule is counted in neither, even when its abort or its
+length fault came first.
 
 Beats are taken in order, and ``tready`` is low only while a beat that will be stored waits for
 room. The first beat of a frame needs room for 60 bytes, the length every frame is padded to. A
@@ -248,9 +252,12 @@ before then can still leave in the old mode, so software keeps ``ENABLE`` low af
 write until the longest frame can have left (about 1.7 us at 10GBASE-R for a host frame at the
 largest cap). Lane 0 keeps its block lock across a mode change. Lanes 1 to 3 search for lock only in
 40GBASE-R, so they start afresh on entering it, and leaving it drops their block lock and marker
-lock without counting in ``LOCK_LOSS`` or ``AM_LOCK_LOSS``.
+lock without counting in ``LOCK_LOSS`` or ``AM_LOCK_LOSS``. The receive side decodes in the new
+mode from the block at ``rx_block`` in the cycle in which ``bvalid`` of the ``MODE`` write rises.
 
-While ``ENABLE`` is low, block lock still runs, but no frame is opened. A frame open when
+While ``ENABLE`` is low, block lock still runs, but no frame is opened. A start block that arrives
+while ``ENABLE`` is low is ignored, so a frame whose start came before ``ENABLE`` rose is not
+received at all, even if its first data block comes after. A frame open when
 ``ENABLE`` falls is closed with an error and fails. In 10GBASE-R and 25GBASE-R that frame ends
 with the block that was at ``rx_block`` in the cycle before ``bvalid`` of the clearing write
 rises. In 40GBASE-R it ends with the blocks that have left the deskew by then, so it can hold up to
@@ -606,7 +613,8 @@ cycle in which ``bvalid`` rises), and an event in that cycle is lost.
      - Event
    * - 0x2000
      - ``RX_FRAMES``
-     - A frame opened (its destination address arrived) while enabled.
+     - A frame opened (its destination address arrived) while enabled. Every such frame also
+       counts in exactly one of ``COPY_FRAMES`` and ``COPY_DROP``.
    * - 0x2004
      - ``RX_PASS``
      - A pass verdict.
@@ -616,16 +624,21 @@ cycle in which ``bvalid`` rises), and an event in that cycle is lost.
    * - 0x200C
      - ``SYNC_HDR``
      - A decoded block with an invalid sync header. In 10GBASE-R and 25GBASE-R every block of the
-       locked lane is decoded. In 40GBASE-R only blocks read out of the deskew are, so blocks
-       before alignment, blocks flushed by an alignment loss and the first block after alignment
-       do not count.
+       locked lane is decoded, the block whose header loses lock included. In 40GBASE-R only
+       blocks read out of the deskew are, so blocks before alignment, blocks flushed by an
+       alignment loss, the first block after alignment and the block whose header loses a lane's
+       block lock do not count.
    * - 0x2010
      - ``BLOCK_TYPE``
      - A decoded control block with an invalid type or control code, counted as ``SYNC_HDR`` is.
+       The first lane 0 block decoded after leaving 40GBASE-R is descrambled with the history of
+       the last block read out of the deskew, so it can count here whatever it holds.
    * - 0x2014
      - ``SEQUENCE``
-     - A frame on the wire ended by a control block or a start (sequence error). A giant whose
-       wire frame ends this way counts here too.
+     - An open frame ended by a control block other than a terminate, or by a start (sequence
+       error). A giant whose wire frame ends this way counts here too. A start followed by a
+       control block or another start before the frame's first byte opens nothing and does not
+       count.
    * - 0x2018
      - ``FRAME_PCS``
      - A frame with an invalid block inside it, or closed with an error. Whether a giant also
@@ -637,20 +650,26 @@ cycle in which ``bvalid`` rises), and an event in that cycle is lost.
    * - 0x2020
      - ``IP_HEADER``
      - An IPv4 frame whose version is not 4, whose IHL is under 5, whose total length is under
-       4 IHL, or whose header checksum is wrong.
+       4 IHL, or whose header checksum is wrong. Version, IHL and total length are judged as soon
+       as their bytes arrive, so a frame that ends inside its IPv4 header still counts for them.
+       The checksum is judged only on a whole header.
    * - 0x2024
      - ``LENGTH``
      - An IPv4 frame whose length breaks the prediction, or that ends before its IPv4 header is
-       complete.
+       complete. A giant is judged with ``MAX_FRAME`` as its length.
    * - 0x2028
      - ``RUNT``
      - A frame shorter than 64 bytes.
    * - 0x202C
      - ``GIANT``
-     - A frame that reached ``MAX_FRAME`` and was closed.
+     - A frame that reached ``MAX_FRAME`` bytes while more bytes followed, and was closed there.
+       A frame of exactly ``MAX_FRAME`` bytes is not a giant.
    * - 0x2030
      - ``UDP_LENGTH``
-     - A UDP frame whose UDP length is not the IP payload length.
+     - An unfragmented IPv4 UDP datagram (version 4, IHL 5 or more) whose UDP length is not the
+       IP total length less 4 IHL, whether or not its header checksum and total length pass. It
+       counts once the UDP length field has arrived, even if the frame ends inside the UDP
+       header.
    * - 0x2034 + 4 *l*
      - ``LOCK_LOSS[l]``
      - Lane *l* lost block lock, 0x2034 to 0x2040.
@@ -659,10 +678,12 @@ cycle in which ``bvalid`` rises), and an event in that cycle is lost.
      - A locked used lane saw no ``rx_valid`` for 64 cycles.
    * - 0x2048
      - ``AM_LOCK_LOSS``
-     - A lane lost marker lock (40GBASE-R).
+     - A lane lost marker lock through four missed marker slots in a row (40GBASE-R). Marker
+       lock dropped with block lock, or by leaving 40GBASE-R, does not count.
    * - 0x204C
      - ``ALIGN_LOSS``
-     - Lane alignment was lost (40GBASE-R).
+     - ``ALIGNED`` fell, or a deskew FIFO overflowed during an alignment attempt (40GBASE-R).
+       Leaving 40GBASE-R clears alignment without counting.
    * - 0x2050 + 4 *l*
      - ``BIP[l]``
      - A BIP mismatch on PCS lane *l*, 0x2050 to 0x205C.
@@ -674,16 +695,22 @@ cycle in which ``bvalid`` rises), and an event in that cycle is lost.
      - A message length under 8, which ends the walk of the datagram.
    * - 0x2068
      - ``FEED_TRUNC``
-     - A message, or a length field, that runs past the UDP payload.
+     - A message, or a length field, that runs past the UDP payload. The walk ends at that
+       length, so the message is not matched and does not count in ``FEED_OVERRUN``. A length
+       under 8 counts in ``FEED_SHORT`` instead, even if it also runs past the payload. A UDP
+       length over 4,103 is taken as a payload of 4,095 bytes.
    * - 0x206C
      - ``FEED_OVERRUN``
      - A template-matched message whose fields run past its own length.
    * - 0x2070
      - ``SEQ_GAP``
-     - A passed feed frame whose sequence number is later than expected.
+     - A passed feed frame whose sequence number is later than its channel's expected number by
+       the signed rule of the design document (Sequence tracking). A channel's first passed frame
+       after reset or clear is not compared.
    * - 0x2074
      - ``SEQ_DUP``
-     - A passed feed frame whose sequence number is earlier than expected.
+     - A passed feed frame whose sequence number is earlier than its channel's expected number,
+       by the same rule.
    * - 0x2078
      - ``MSG_MATCH``
      - A message matched an enabled message template and its fields were extracted.
@@ -695,19 +722,23 @@ cycle in which ``bvalid`` rises), and an event in that cycle is lost.
      - An order fired.
    * - 0x2084
      - ``KILL``
-     - An order ended killed.
+     - An order ended killed, because its trigger frame had not passed when the block with the
+       order's first FCS byte reached the commit point (design document, Commit rule and killed
+       orders).
    * - 0x2088
      - ``CANCEL``
      - An order dropped before it started.
    * - 0x208C
      - ``QUEUE_FULL``
-     - A trigger that did not fire because the order queue was full.
+     - A trigger that did not fire because the order queue was full, on a frame not known bad.
+       A trigger on a known-bad frame counts in ``TRIG_BAD`` instead, whatever the queue's room.
    * - 0x2090
      - ``ORDER_GOOD``
      - An order ended with a good FCS and a terminate.
    * - 0x2094
      - ``HOST_TX``
-     - A host frame sent.
+     - A host frame chosen to start. It counts when its start block is chosen, and a chosen
+       frame is always sent whole.
    * - 0x2098
      - ``HOST_OVER_CAP``
      - A host frame dropped for its length.
@@ -729,7 +760,11 @@ cycle in which ``bvalid`` rises), and an event in that cycle is lost.
      - ``LOOKUPS``
      - A trigger table lookup.
 
-Addresses 0x20B0 to 0x20BC read as zero and answer OKAY.
+Addresses 0x20B0 to 0x20BC read as zero and answer OKAY, and writes to them are ignored.
+
+Every fired order ends in exactly one of ``CANCEL``, ``KILL`` and ``ORDER_GOOD``, so once no order
+is held, ``FIRE`` is their sum. The events of one frame or order come in different cycles, so a
+clear between them can leave such sums unequal.
 
 Latency capture
 ~~~~~~~~~~~~~~~
@@ -763,8 +798,11 @@ The latency of an order is the number of cycles from the cycle in which the bloc
 trigger message's fields was at ``rx_block`` to the cycle in which the order's start block is at
 ``tx_block``. In 40GBASE-R the count starts at the latest arrival among that block and every block
 before it in the stream since alignment, so a lagging lane that carries an earlier block moves the
-start of the count. Every started order is measured, deferred ones included. The clear returns
-the four registers to their reset values.
+start of the count. Every started order is measured, deferred ones included. The latency is
+counted in 16 bits, so an order that waits 65,536 cycles or more (while ``tx_ready`` stays low,
+for example) reads modulo 65,536. The registers take an order's latency at the end of the cycle
+in which its start block is at ``tx_block``. The clear returns the four registers to their reset
+values and wins over a latency in its own cycle, and ``LAT_COUNT`` wraps as the counters do.
 
 Sequence state
 ~~~~~~~~~~~~~~
@@ -780,7 +818,8 @@ Sequence state
    * - 0x3000 + 4 *c*
      - ``SEQ_EXPECTED[c]``
      - RO
-     - Next expected sequence number of channel *c* = 0 to 63.
+     - Next expected sequence number of channel *c* = 0 to 63. A passed frame moves it only
+       forward (design document, Sequence tracking).
    * - 0x3100
      - ``SEQ_VALID[0]``
      - RO
@@ -815,7 +854,8 @@ Where host and hardware meet
      - The clear wins over an event in the same cycle. Reads of different counters are not taken
        at one instant.
    * - Sequence state
-     - The clear wins over a pass verdict in the same cycle. Reads are free.
+     - The clear wins over a pass verdict in its own cycle and in the cycle before. A pass in the
+       cycle before still counts in ``SEQ_GAP`` or ``SEQ_DUP`` after the clear. Reads are free.
    * - Group, message template, length and margin registers
      - A write takes effect at the end of the cycle in which its ``bvalid`` rises. A frame or
        message being parsed at that moment may see either value. A frame matches the groups once,
