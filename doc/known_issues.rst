@@ -105,9 +105,7 @@ Weaknesses
 * A host beat waits for room until the beat that makes its frame one to drop has arrived, because
   the fault is not known before. The port takes beats in order, so a beat of a frame that will be
   dropped also waits behind an earlier frame's last beat that still needs room, and while it waits
-  a ``HOST_TX_EN`` that falls does not let it through. ``HOST_TX_CAP`` is compared with each beat's
-  running count as the port takes it, so a cap written in the middle of a frame applies from the
-  next beat. The interface document does not say when a cap write applies to a frame under way.
+  a ``HOST_TX_EN`` that falls does not let it through.
 * The host drop tests (``test-top-host-drop-*``) require every beat that is dropped or has room to
   be taken within 4 cycles, a bound of the tests rather than of the specification. They fill the
   buffer by holding ``ENABLE`` low, because the framer reads lines ahead of ``tx_ready``. The
@@ -133,6 +131,55 @@ Weaknesses
 * The layout's wiring count takes rings and joints as faults besides opens and dead ends, so a
   harmless ring would fail ``make pnr``. The hook that times the reset pins again finds the
   synchronizer's pins through the port name ``rst_n`` and stops if that port is renamed.
+* The first lane 0 block decoded after leaving 40GBASE-R is descrambled with the history of the
+  last block read out of the deskew, because the descrambler follows the decoder's input. It can
+  count in ``BLOCK_TYPE`` however clean the line is. ``ENABLE`` is low across a mode change, so no
+  frame sees it.
+* The latency capture counts in 16 bits, the width of the block stamps, so an order held for
+  65,536 cycles or more (``tx_ready`` low that long) reads its latency modulo 65,536.
+* A pass verdict in the cycle before a counter clear still counts in ``SEQ_GAP`` or ``SEQ_DUP``
+  after the clear, while the clear wipes the channel's sequence state.
+* The reference model accepts either count in places where the interface document gives one, so a
+  fault that moved only these counts would not be caught at the top level:
+
+  * ``FEED_FRAMES`` and ``UDP_LENGTH`` for a matched datagram whose IPv4 header fails;
+  * ``IP_HEADER`` for a frame that ends inside a header whose version is not 4, and
+    ``UDP_LENGTH`` for a frame that ends inside its UDP header;
+  * ``RUNT``, ``LENGTH``, ``IP_HEADER`` and ``UDP_LENGTH`` on every frame closed with an error or
+    as a giant, including one more count on a frame that already counted and a count on a frame
+    that is not IPv4;
+  * ``MSG_MATCH`` for a message whose fields were still pending at the frame's end;
+  * ``SEQUENCE`` for a start followed by a control block, and ``BLOCK_TYPE`` and ``SEQUENCE`` for
+    the first block after any mode change, with ``BLOCK_TYPE`` in the 16 cycles before one;
+  * ``QUEUE_FULL`` and ``FIRE`` once eight orders wait, and ``TRIG_BAD`` and ``FIRE`` when a
+    length fault is found in the completing block;
+  * ``COPY_FRAMES`` and ``COPY_DROP`` for copies not yet seen, and for every skipped copy once a
+    test has flagged host backpressure, a flag that is never cleared;
+  * ``HOST_TX`` for frames held while ``ENABLE`` is low;
+  * ``CANCEL``, ``KILL`` and ``ORDER_GOOD`` each as a range, without the rule that an order ends
+    in exactly one of them, and either end for an order unresolved at a counter clear, for the
+    rest of the run;
+  * ``LAT_LAST``, ``LAT_MIN`` and ``LAT_MAX``, which are not checked while any order is
+    unresolved.
+
+  Its check for counters that the specification leaves free never fires, because no counter is
+  marked free.
+* The reference model demands counts that the RTL and the interface document do not give, in cases
+  that no present test reaches:
+
+  * no ``SEQUENCE`` when a giant's wire frame ends with a control block or a start;
+  * no ``FRAME_PCS`` for a 40GBASE-R giant cut in slot 0 with an invalid or control block in
+    slot 1, a count the document leaves free;
+  * no ``FEED_HEADER`` or ``FEED_FRAMES`` for a frame that ends inside its UDP or packet header;
+  * no ``FEED_TRUNC`` for a message past payload offset 4,095 under a UDP length over 4,103;
+  * no ``IP_HEADER`` for a bad IHL or total length in a frame that ends inside its IPv4 header.
+
+  It also counts ``HOST_TX`` when the frame ends on the wire and the copies when a frame closes,
+  where the RTL counts at the choice and at the first byte, and it clears the sequence state at
+  once, so a clear with traffic in flight would be checked wrongly. It compares ``HOST_TX_CAP``
+  with a host frame's final length at its ``tlast`` and sees ``HOST_TX_EN`` only through accepted
+  beats, so a cap raised in the middle of a frame, or an enable that falls between two beats,
+  would be predicted wrongly.
 * Several steps of the feed walk rest on frame-layout facts that are asserted and checked in
   simulation but not proved (for example that the first walk beat holds the UDP length's low
   byte).
