@@ -383,10 +383,11 @@ The link must be up and the datapath enabled for frames to be received. In 10GBA
 the link is up while lane 0 holds block lock, and in 40GBASE-R as the 40GBASE-R section gives. The
 descrambler takes every valid block of lane 0 whether or not the lane is locked, so the first
 block after lock is descrambled correctly. In 40GBASE-R it takes the read-out stream, slot 0
-before slot 1. On leaving 40GBASE-R it still holds the last block read out, so the first lane 0
-block after the change is descrambled with a stale history and can count in ``BLOCK_TYPE``. Only
-blocks that arrive while the link is up are decoded, and their invalid blocks count whether or not
-the datapath is enabled. Blocks are decoded as in IEEE 802.3 Clause 49, slot by slot:
+before slot 1. On leaving 40GBASE-R it still holds the last block it took before the change, so
+the first lane 0 block after it is descrambled with a stale history and can count in
+``BLOCK_TYPE``. Only blocks that arrive while the link is up are decoded, and their invalid blocks
+count whether or not the datapath is enabled. Blocks are decoded as in IEEE 802.3 Clause 49, slot
+by slot:
 
 * A start block (type 0x78 with /S/ in lane 0, or 0x33 and 0x66 with /S/ in lane 4) opens a frame.
   The seven bytes after /S/ are preamble and SFD and are not checked. The frame's first byte is
@@ -409,9 +410,10 @@ the datapath is enabled. Blocks are decoded as in IEEE 802.3 Clause 49, slot by 
   directly after a start opens nothing whatever data bytes it carries, its bytes are dropped, and
   no counter moves. An invalid block directly after a start opens the frame
   with its bytes, as a data block would, and fails it.
-* Lock state travels with each block: the block that completes block lock is not decoded, and in
+* Lock state travels with each block. The block that completes block lock is not decoded, and in
   10GBASE-R and 25GBASE-R the block whose header loses it still is. In 40GBASE-R that block is not
-  decoded, because the lock loss ends alignment before it reaches the decoder.
+  decoded, because the lane's lock, and with it the link, has fallen by the time it reaches the
+  decoder.
 
 A frame is *opened* when its first byte arrives, and the parser then gives it a 4-bit frame ID.
 IDs are given in sequence, 0 after reset and then one more than the previous frame's modulo 16, so

@@ -255,16 +255,18 @@ largest cap). Lane 0 keeps its block lock across a mode change. Lanes 1 to 3 sea
 lock without counting in ``LOCK_LOSS`` or ``AM_LOCK_LOSS``. The receive side decodes in the new
 mode from the block at ``rx_block`` in the cycle in which ``bvalid`` of the ``MODE`` write rises.
 
-While ``ENABLE`` is low, block lock still runs, but no frame is opened. A start block that arrives
-while ``ENABLE`` is low is ignored, so a frame whose start came before ``ENABLE`` rose is not
-received at all, even if its first data block comes after. A frame open when
-``ENABLE`` falls is closed with an error and fails. In 10GBASE-R and 25GBASE-R that frame ends
-with the block that was at ``rx_block`` in the cycle before ``bvalid`` of the clearing write
-rises. In 40GBASE-R it ends with the blocks that have left the deskew by then, so it can hold up to
-16 bytes fewer than the blocks that were at ``rx_block`` before ``ENABLE`` fell, and a frame closed
-by a loss of signal ends the same way. Clearing ``ENABLE`` cancels every order that has not started
-(``CANCEL`` counts each). An order already on the wire is finished and committed by the usual rule.
-The TX lanes send idle blocks while no frame is under way.
+While ``ENABLE`` is low, block lock still runs, but no frame is opened. A start block decoded
+while ``ENABLE`` is low is ignored, so its frame is not received even if its first data block
+comes after ``ENABLE`` rises. In 10GBASE-R and 25GBASE-R the first start received is the one at
+``rx_block`` in the cycle in which ``bvalid`` of the setting write rises, and in 40GBASE-R the
+first to leave the deskew after that cycle. A frame open when ``ENABLE`` falls is closed with an
+error and fails. In 10GBASE-R and 25GBASE-R that frame ends with the block that was at
+``rx_block`` in the cycle before ``bvalid`` of the clearing write rises. In 40GBASE-R it ends with
+the blocks that have left the deskew by then, so it can hold up to 16 bytes fewer than the blocks
+that were at ``rx_block`` before ``ENABLE`` fell, and a frame closed by a loss of signal ends the
+same way. Clearing ``ENABLE`` cancels every order that has not started (``CANCEL`` counts each).
+An order already on the wire is finished and committed by the usual rule. The TX lanes send idle
+blocks while no frame is under way.
 
 Loss of signal
 ~~~~~~~~~~~~~~
@@ -631,14 +633,14 @@ cycle in which ``bvalid`` rises), and an event in that cycle is lost.
    * - 0x2010
      - ``BLOCK_TYPE``
      - A decoded control block with an invalid type or control code, counted as ``SYNC_HDR`` is.
-       The first lane 0 block decoded after leaving 40GBASE-R is descrambled with the history of
-       the last block read out of the deskew, so it can count here whatever it holds.
+       The first lane 0 block decoded after leaving 40GBASE-R is descrambled with a stale history
+       (design document, Receive rules), so if it is a control block it can count here.
    * - 0x2014
      - ``SEQUENCE``
      - An open frame ended by a control block other than a terminate, or by a start (sequence
        error). A giant whose wire frame ends this way counts here too. A start followed by a
-       control block or another start before the frame's first byte opens nothing and does not
-       count.
+       valid control block or another start before the frame's first byte opens nothing and
+       does not count.
    * - 0x2018
      - ``FRAME_PCS``
      - A frame with an invalid block inside it, or closed with an error. Whether a giant also
@@ -679,7 +681,7 @@ cycle in which ``bvalid`` rises), and an event in that cycle is lost.
    * - 0x2048
      - ``AM_LOCK_LOSS``
      - A lane lost marker lock through four missed marker slots in a row (40GBASE-R). Marker
-       lock dropped with block lock, or by leaving 40GBASE-R, does not count.
+       lock dropped with block lock does not count.
    * - 0x204C
      - ``ALIGN_LOSS``
      - ``ALIGNED`` fell, or a deskew FIFO overflowed during an alignment attempt (40GBASE-R).
@@ -696,7 +698,7 @@ cycle in which ``bvalid`` rises), and an event in that cycle is lost.
    * - 0x2068
      - ``FEED_TRUNC``
      - A message, or a length field, that runs past the UDP payload. The walk ends at that
-       length, so the message is not matched and does not count in ``FEED_OVERRUN``. A length
+       length field, so the message is not matched and does not count in ``FEED_OVERRUN``. A length
        under 8 counts in ``FEED_SHORT`` instead, even if it also runs past the payload. A UDP
        length over 4,103 is taken as a payload of 4,095 bytes.
    * - 0x206C
@@ -722,9 +724,9 @@ cycle in which ``bvalid`` rises), and an event in that cycle is lost.
      - An order fired.
    * - 0x2084
      - ``KILL``
-     - An order ended killed, because its trigger frame had not passed when the block with the
-       order's first FCS byte reached the commit point (design document, Commit rule and killed
-       orders).
+     - An order ended killed, because its trigger frame had not passed in the cycle in which the
+       commit stage took the block with the order's first FCS byte (design document, Commit rule
+       and killed orders).
    * - 0x2088
      - ``CANCEL``
      - An order dropped before it started.
@@ -737,8 +739,8 @@ cycle in which ``bvalid`` rises), and an event in that cycle is lost.
      - An order ended with a good FCS and a terminate.
    * - 0x2094
      - ``HOST_TX``
-     - A host frame chosen to start. It counts when its start block is chosen, and a chosen
-       frame is always sent whole.
+     - A host frame started. It counts when its start block is chosen, and a started frame is
+       always sent whole.
    * - 0x2098
      - ``HOST_OVER_CAP``
      - A host frame dropped for its length.
@@ -799,8 +801,8 @@ trigger message's fields was at ``rx_block`` to the cycle in which the order's s
 ``tx_block``. In 40GBASE-R the count starts at the latest arrival among that block and every block
 before it in the stream since alignment, so a lagging lane that carries an earlier block moves the
 start of the count. Every started order is measured, deferred ones included. The latency is
-counted in 16 bits, so an order that waits 65,536 cycles or more (while ``tx_ready`` stays low,
-for example) reads modulo 65,536. The registers take an order's latency at the end of the cycle
+counted in 16 bits, so a latency of 65,536 cycles or more (with ``tx_ready`` held low, for
+example) reads modulo 65,536. The registers take an order's latency at the end of the cycle
 in which its start block is at ``tx_block``. The clear returns the four registers to their reset
 values and wins over a latency in its own cycle, and ``LAT_COUNT`` wraps as the counters do.
 
@@ -818,8 +820,9 @@ Sequence state
    * - 0x3000 + 4 *c*
      - ``SEQ_EXPECTED[c]``
      - RO
-     - Next expected sequence number of channel *c* = 0 to 63. A passed frame moves it only
-       forward (design document, Sequence tracking).
+     - Next expected sequence number of channel *c* = 0 to 63. After a channel's first passed
+       frame since reset or clear, a passed frame moves it only forward (design document,
+       Sequence tracking).
    * - 0x3100
      - ``SEQ_VALID[0]``
      - RO
