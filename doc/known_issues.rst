@@ -132,30 +132,33 @@ Weaknesses
   harmless ring would fail ``make pnr``. The hook that times the reset pins again finds the
   synchronizer's pins through the port name ``rst_n`` and stops if that port is renamed.
 * The first lane 0 block decoded after leaving 40GBASE-R is descrambled with the history of the
-  last block read out of the deskew, because the descrambler follows the decoder's input. It can
-  count in ``BLOCK_TYPE`` however clean the line is. ``ENABLE`` is low across a mode change, so no
-  frame sees it.
-* The latency capture counts in 16 bits, the width of the block stamps, so an order held for
-  65,536 cycles or more (``tx_ready`` low that long) reads its latency modulo 65,536.
+  last block that the decoder took before the change, because the descrambler follows the
+  decoder's input. A control block there can count in ``BLOCK_TYPE`` however clean the line is.
+  ``ENABLE`` is low across a mode change, so no frame sees it.
+* The latency capture counts in 16 bits, the width of the block stamps, so a latency of 65,536
+  cycles or more (``tx_ready`` held low that long) reads modulo 65,536.
 * A pass verdict in the cycle before a counter clear still counts in ``SEQ_GAP`` or ``SEQ_DUP``
   after the clear, while the clear wipes the channel's sequence state.
 * The reference model accepts either count in places where the interface document gives one, so a
   fault that moved only these counts would not be caught at the top level:
 
-  * ``FEED_FRAMES`` and ``UDP_LENGTH`` for a matched datagram whose IPv4 header fails;
+  * ``FEED_FRAMES`` for a matched datagram whose IPv4 header or UDP length fails, and
+    ``UDP_LENGTH`` for any UDP datagram whose IPv4 header fails;
   * ``IP_HEADER`` for a frame that ends inside a header whose version is not 4, and
     ``UDP_LENGTH`` for a frame that ends inside its UDP header;
-  * ``RUNT``, ``LENGTH``, ``IP_HEADER`` and ``UDP_LENGTH`` on every frame closed with an error or
-    as a giant, including one more count on a frame that already counted and a count on a frame
-    that is not IPv4;
+  * ``IP_HEADER`` and ``UDP_LENGTH`` on every frame closed with an error or as a giant, including
+    a second count and a count on a frame that is not IPv4, and ``RUNT`` and ``LENGTH`` on such a
+    frame when it is short or its length fails;
   * ``MSG_MATCH`` for a message whose fields were still pending at the frame's end;
-  * ``SEQUENCE`` for a start followed by a control block, and ``BLOCK_TYPE`` and ``SEQUENCE`` for
-    the first block after any mode change, with ``BLOCK_TYPE`` in the 16 cycles before one;
+  * ``SEQUENCE`` for a start followed by a control block or another start, and ``BLOCK_TYPE`` and
+    ``SEQUENCE`` for the first lane 0 block after a change to 10GBASE-R or 25GBASE-R, with
+    ``BLOCK_TYPE`` in the 16 cycles before any mode change;
   * ``QUEUE_FULL`` and ``FIRE`` once eight orders wait, and ``TRIG_BAD`` and ``FIRE`` when a
     length fault is found in the completing block;
-  * ``COPY_FRAMES`` and ``COPY_DROP`` for copies not yet seen, and for every skipped copy once a
-    test has flagged host backpressure, a flag that is never cleared;
-  * ``HOST_TX`` for frames held while ``ENABLE`` is low;
+  * ``COPY_FRAMES`` for copies not yet seen, and ``COPY_DROP`` for them too once a test has
+    flagged backpressure on the copy stream, which also lets a copy be skipped (the tests set the
+    flag and only a model reset clears it);
+  * ``HOST_TX`` for every accepted host frame not yet seen on the wire;
   * ``CANCEL``, ``KILL`` and ``ORDER_GOOD`` each as a range, without the rule that an order ends
     in exactly one of them, and either end for an order unresolved at a counter clear, for the
     rest of the run;
@@ -168,18 +171,23 @@ Weaknesses
   that no present test reaches:
 
   * no ``SEQUENCE`` when a giant's wire frame ends with a control block or a start;
-  * no ``FRAME_PCS`` for a 40GBASE-R giant cut in slot 0 with an invalid or control block in
-    slot 1, a count the document leaves free;
-  * no ``FEED_HEADER`` or ``FEED_FRAMES`` for a frame that ends inside its UDP or packet header;
-  * no ``FEED_TRUNC`` for a message past payload offset 4,095 under a UDP length over 4,103;
-  * no ``IP_HEADER`` for a bad IHL or total length in a frame that ends inside its IPv4 header.
+  * no ``FRAME_PCS`` from the blocks after a giant's cut, such as a 40GBASE-R giant cut in slot 0
+    with an invalid or control block in slot 1, a count the document leaves free;
+  * no ``FEED_HEADER`` or ``FEED_FRAMES`` for a frame that ends inside its UDP header after its
+    destination port, and no ``FEED_HEADER`` for one that ends inside its packet header;
+  * no ``FEED_TRUNC`` for a length field that runs past payload offset 4,095 under a UDP length
+    over 4,103;
+  * no ``IP_HEADER`` for a bad IHL or total length in a frame that ends inside its IPv4 header;
+  * no ``UDP_LENGTH`` for a frame with a bad header checksum that ends inside its UDP header after
+    a wrong UDP length field;
+  * latencies of 65,536 cycles or more at their full value.
 
-  It also counts ``HOST_TX`` when the frame ends on the wire and the copies when a frame closes,
-  where the RTL counts at the choice and at the first byte, and it clears the sequence state at
-  once, so a clear with traffic in flight would be checked wrongly. It compares ``HOST_TX_CAP``
-  with a host frame's final length at its ``tlast`` and sees ``HOST_TX_EN`` only through accepted
-  beats, so a cap raised in the middle of a frame, or an enable that falls between two beats,
-  would be predicted wrongly.
+  It also counts ``HOST_TX`` when the frame ends on the wire and the copies when they leave the
+  copy stream, where the RTL counts at the choice and at the first byte, and it clears the
+  sequence state at once, so a clear with traffic in flight would be checked wrongly. It compares
+  ``HOST_TX_CAP`` with a host frame's final length at its ``tlast`` and sees ``HOST_TX_EN`` only
+  through accepted beats, so a cap raised in the middle of a frame, or an enable that falls
+  between two beats, would be predicted wrongly.
 * Several steps of the feed walk rest on frame-layout facts that are asserted and checked in
   simulation but not proved (for example that the first walk beat holds the UDP length's low
   byte).

@@ -154,6 +154,8 @@ document lists its weaknesses, with a reason for each. The main ones are:
 - Timing before layout moves by 100 ps or more with unrelated changes of structure, and the port
   budgets are placeholders until the gearbox and host sides give theirs.
 - The deskew proofs run at FIFO depths of 2 and 3, not at the real 48 blocks.
+- The reference model checks a number of counters as ranges where the interface document gives
+  one count, so a fault that moved only those counts would pass the top-level tests.
 
 ## Release 1.0
 
